@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Run the cocotb tests listed in the tests.toml manifests under dv/."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+import tomllib
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+SIM = ROOT / "tools" / "sim_cocotb.sh"
+
+
+def load_manifests(pattern):
+    tests = []
+    for manifest in sorted(ROOT.glob("dv/**/tests.toml")):
+        with open(manifest, "rb") as handle:
+            data = tomllib.load(handle)
+        for entry in data.get("test", []):
+            entry["dir"] = manifest.parent
+            if pattern is None or re.search(pattern, entry["name"]):
+                tests.append(entry)
+    names = [t["name"] for t in tests]
+    duplicates = {n for n in names if names.count(n) > 1}
+    if duplicates:
+        sys.exit(f"run_tests: duplicate test names {sorted(duplicates)}")
+    return tests
+
+
+def load_known_failures():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                known[key] = reason.strip()
+    return known
+
+
+def sources_of(entry):
+    args = []
+    for item in entry.get("filelists", []):
+        args += ["-F", str(ROOT / item)]
+    for item in entry.get("sources", []):
+        args.append(str(ROOT / item))
+    for name, value in entry.get("params", {}).items():
+        args.append(f"-G{name}={value}")
+    for name in entry.get("defines", []):
+        args.append(f"-D{name}")
+    args += entry.get("sim_args", [])
+    return args
+
+
+def run_one(entry, build_root):
+    build = build_root / entry["name"]
+    env = dict(os.environ)
+    paths = [str(entry["dir"]), str(ROOT / "dv")]
+    if env.get("PYTHONPATH"):
+        paths.append(env["PYTHONPATH"])
+    env["PYTHONPATH"] = os.pathsep.join(paths)
+    env["COCOTB_RANDOM_SEED"] = str(entry.get("seed", 1))
+    if "testcase" in entry:
+        env["COCOTB_TEST_FILTER"] = entry["testcase"]
+    for name, value in entry.get("env", {}).items():
+        env[name] = str(value)
+    cmd = [str(SIM), str(build), entry["top"], entry["module"]] + sources_of(entry)
+    start = time.time()
+    build.mkdir(parents=True, exist_ok=True)
+    with open(build / "sim.log", "w") as log:
+        try:
+            proc = subprocess.run(cmd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=entry.get("timeout", 1200))
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            code = "timeout"
+    return entry, build, code, time.time() - start
+
+
+def read_results(build):
+    path = build / "results.xml"
+    if not path.exists():
+        return None
+    cases = []
+    for case in ET.parse(path).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        cases.append((f"{case.get('classname')}.{case.get('name')}", failed, skipped))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--filter", help="regular expression on test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    args = parser.parse_args()
+
+    tests = load_manifests(args.filter)
+    known = load_known_failures()
+    if not tests:
+        print("run_tests: no tests selected")
+        return 1
+    build_root = Path(args.build)
+    print(f"run_tests: {len(tests)} runs on {args.jobs} jobs")
+
+    passed = failed = known_failed = 0
+    problems = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, t, build_root) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            entry, build, code, seconds = future.result()
+            cases = read_results(build)
+            if cases is None or not cases:
+                failed += 1
+                problems.append(f"{entry['name']}: no results (exit {code}), see {build}/sim.log")
+                print(f"  FAIL  {entry['name']:40s} no results, exit {code}, {seconds:.0f} s")
+                continue
+            for key, bad, skipped in cases:
+                label = f"{entry['name']}:{key}"
+                if skipped:
+                    failed += 1
+                    problems.append(f"{label}: skipped")
+                    print(f"  FAIL  {label} skipped")
+                elif bad and key in known:
+                    known_failed += 1
+                    print(f"  KNOWN {label} ({known[key]})")
+                elif bad:
+                    failed += 1
+                    problems.append(f"{label}: failed, see {build}/sim.log")
+                    print(f"  FAIL  {label}")
+                else:
+                    passed += 1
+                    note = " (listed as known failure, now passes)" if key in known else ""
+                    print(f"  pass  {label}{note}")
+            if code not in (0,) and not any(bad for _, bad, _ in cases):
+                failed += 1
+                problems.append(f"{entry['name']}: simulator exit {code}, see {build}/sim.log")
+                print(f"  FAIL  {entry['name']} simulator exit {code}")
+
+    for line in problems:
+        print(f"run_tests: {line}")
+    if known_failed:
+        print(f"run_tests: {known_failed} known failures, listed in doc/known_issues.rst")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
