@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Run one cocotb test module on the simulator
+#   sim_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULES [simulator arguments...]
+# PYTHONPATH must already reach the test modules.
+set -euo pipefail
+
+build=$(realpath -m "$1")
+top=$2
+modules=$3
+shift 3
+
+mkdir -p "$build"
+command -v poppy >/dev/null || { echo "sim_cocotb: simulator not found" >&2; exit 2; }
+
+export COCOTB_TEST_MODULES=$modules
+export COCOTB_TOPLEVEL=$top
+export COCOTB_RESULTS_FILE=$build/results.xml
+export COCOTB_RANDOM_SEED=${COCOTB_RANDOM_SEED:-1}
+PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
+export PYGPI_PYTHON_BIN
+GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+export GPI_USERS
+
+rm -f "$COCOTB_RESULTS_FILE"
+echo "sim_cocotb: $top with $modules in $build"
+cd "$build"
+poppy sim "$@" --top "$top" --timescale 1ns/1ps \
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)"
