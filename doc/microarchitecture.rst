@@ -1,0 +1,166 @@
+Etamine-QCS microarchitecture
+=============================
+
+This guide describes the units inside ``etq_top`` and the cycle contracts
+between them. Types, widths and constants are in ``etq_pkg``. The interface
+specification (``doc/interface.rst``) says what the ports do, and this page
+says how the work is split so that each unit can be built and tested alone.
+
+In the cycle contracts below, ``W`` is the word that ``etq_timebase`` reads in
+that cycle, and "cycle ``X``" means the cycle in which the timebase reads
+``X``. Word tags (``TAG_W`` bits) are the low bits of a word number and are
+compared modulo ``2^TAG_W`` with ``tag_diff``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``etq_timebase``
+     - Word counter, run state, START and STOP timing
+   * - ``etq_sequencer``, ``etq_seq_queue``
+     - One queue per tone and drive channel on ``etq_ram_1r1w``, issue and
+       dispatch of commands, LATE and ILLEGAL, WAIT_BRANCH stall and skip
+   * - ``etq_nco``
+     - Phase law, quarter-wave table with first-order correction, eight
+       cos/sin pairs per cycle
+   * - ``etq_mixer``
+     - Real ADC sample times complex LO, full 32-bit products
+   * - ``etq_boxcar``
+     - Window control, two lanes per tone, edge masks, 48-bit accumulators
+   * - ``etq_discriminator``
+     - Shift and saturate, projection, two thresholds, one per lane
+   * - ``etq_readout_line``
+     - ADC port register and, for each tone of a line, NCO, mixer, boxcar and
+       two discriminators
+   * - ``etq_branch``
+     - Result vector, one arm per drive queue, 64-entry first-match table,
+       feedback starts and outcomes
+   * - ``etq_pulse_player``
+     - Waveform table lookup, two-bank envelope RAM on ``etq_ram_1rw``,
+       rotation onto the start offset, its own ``etq_nco``, DAC words
+   * - ``etq_regs``
+     - AXI4-Lite register file, push staging, shadow sets, counters, errors
+   * - ``etq_result_stream``
+     - Per-tone staging and the AXI4-Stream master
+   * - ``etq_ram_1r1w``, ``etq_ram_1rw``
+     - RAM wrappers with one-cycle registered reads
+
+Timebase
+--------
+
+The CTRL write accepted in cycle ``A`` reaches the timebase as a one-cycle
+``i_start`` or ``i_stop`` pulse in cycle ``A + 1``.
+
+* Idle with ``i_start``: the next cycle is the first running cycle. It reads
+  ``W = 0`` and carries ``o_start``.
+* Running with ``i_stop``: the next cycle is the stop cycle. It still runs,
+  reads the stop word and carries ``o_stop``. The 64 cycles after it are the
+  drain (``o_stopping``), in which ``W`` keeps counting. Then the timebase is
+  idle (``o_idle``) and reads ``W = 0``.
+* ``i_start`` in the stop cycle or the drain sets ``o_start_held``. The cycle
+  after the last drain cycle is then the first running cycle.
+* ``o_running`` is high from the first running cycle to the stop cycle, both
+  included.
+
+Commands
+--------
+
+The sequencer delivers each command to its unit in cycle ``word - CMD_LEAD``
+(``CMD_LEAD = 15``), exactly, as a one-cycle ``etq_cmd_t`` or
+``etq_wait_cmd_t`` with ``valid`` set, the target word tag and the offset. A
+late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and
+arrives in cycle ``c + 1``. Each bus carries at most one command per cycle and
+at most one per target word, so units need no command lists of their own, only
+the pipeline that brings a command to its word.
+
+Commands never arrive in or after the stop cycle. A unit that holds a command
+in the stop cycle for a word after the stop word discards it.
+
+Readout pipeline
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``W``
+     - ADC word ``W`` at the port, registered
+   * - ``W + 1``
+     - Readout NCO output for word ``W`` (``READOUT_NCO_ADVANCE = -1``),
+       mixer input
+   * - ``W + 3``
+     - Products of word ``W`` leave the mixer (``PRODUCT_LATENCY``)
+   * - ``W + 8``
+     - Boxcar results for windows that closed in word ``W``
+       (``BOXCAR_LATENCY``)
+   * - ``W + 13``
+     - Discriminated results for close word ``W`` (``RESULT_LATENCY``)
+
+``o_result[t][lane]`` carries a one-cycle ``etq_result_t`` with the close word
+tag, close offset, sequence number and flags. Both lanes of a tone may be valid
+in one cycle, and then the one with the higher offset is the later window.
+
+Branch path
+-----------
+
+Results reach ``etq_branch`` in cycle ``W + 13``. The unit registers its
+outputs ``o_outcome`` and ``o_fb_start`` in the hand-off cycle ``W + 20``
+(``HANDOFF``), where ``W`` is the satisfying close word, or
+``deadline + 20`` for a timeout outcome. Wait commands arrive in cycle
+``T - 15``.
+
+Pulse player
+------------
+
+A start reaches the player in cycle ``T - 12`` (``PLAYER_LEAD``) for a pulse
+whose first sample is in word ``T``. Feedback starts arrive there directly.
+PLAY commands arrive in cycle ``T - 15`` and are delayed by ``PLAY_DELAY = 3``
+inside the player, so both kinds meet in one cycle. The DAC word for word
+``T`` is on ``o_dac_tdata`` in cycle ``T``. The player's NCO runs with
+``PLAYER_NCO_ADVANCE``.
+
+.. list-table:: Player budget from start to DAC port
+   :header-rows: 1
+
+   * - Cycles
+     - Stage
+   * - 1
+     - Start decode and waveform table
+   * - 1
+     - Early word-0 read slot
+   * - 3
+     - Envelope RAM read (address, macro, data)
+   * - 1
+     - Rotate and mask
+   * - 2
+     - Carrier products
+   * - 2
+     - Sum, round, saturate
+   * - 1
+     - DAC port register
+   * - 1
+     - Spare
+
+Envelope access
+---------------
+
+``etq_regs`` sends ``etq_env_req_t`` requests to a player. The player accepts a
+request by raising ``o_env_req_ready`` in a cycle in which the request's bank
+(``addr[0]``) is free, and answers an accepted read with ``o_env_rsp_valid``
+and the 256-bit word a fixed number of cycles later. An accepted write needs
+no answer.
+
+Registers to units
+------------------
+
+``etq_regs`` raises ``o_start`` or ``o_stop`` for one cycle in cycle ``A + 1``
+after the CTRL write accepted in ``A``, and ``o_push_valid`` for one cycle
+after an accepted PUSH3 to a queue that was not full. It holds the live
+discriminator sets, the live branch table and the waveform tables in flops and
+drives them to the units. Event inputs are one-cycle pulses, one bit per
+source.
