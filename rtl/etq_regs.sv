@@ -61,7 +61,7 @@ module etq_regs
   input  logic [N_DRIVE-1:0]                     i_branch_collision,
   input  logic [N_DRIVE-1:0]                     i_player_collision,
   input  logic [N_TONES-1:0]                     i_overlap,
-  input  logic [N_TONES-1:0]                     i_drop,
+  input  logic [2*N_TONES-1:0]                   i_drop,
   input  logic [N_LINES-1:0]                     i_adc_gap,
   input  logic [N_DRIVE-1:0]                     i_dac_stall,
   output logic                                   o_irq

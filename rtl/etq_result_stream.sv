@@ -12,6 +12,6 @@ module etq_result_stream
   output logic [N_TONES*16-1:0]          o_tkeep,
   output logic                           o_tvalid,
   input  logic                           i_tready,
-  output logic [N_TONES-1:0]             o_drop
+  output logic [2*N_TONES-1:0]           o_drop
 );
 endmodule

@@ -93,7 +93,7 @@ module etq_top
   // Results and events
   etq_result_t [N_TONES-1:0][1:0] result;
   logic [N_TONES-1:0]             overlap;
-  logic [N_TONES-1:0]             drop;
+  logic [2*N_TONES-1:0]           drop;
   logic [N_LINES-1:0]             adc_gap;
   logic [N_DRIVE-1:0]             timeout;
   logic [N_DRIVE-1:0]             branch_collision;
