@@ -319,8 +319,9 @@ START, and the window number modulo 2^16 is the record's sequence number.
   the predecessor short at the sample before the new start. The predecessor's
   result has the TRUNCATED flag, and the sticky OVERLAP error and the overlap
   counter are set.
-* STOP ends every open window at the last sample of the stop word. Its result
-  has the ABORTED flag.
+* STOP ends every window that would run past the stop word at the last
+  sample of the stop word, and its result has the ABORTED flag. A window whose
+  last sample lies in the stop word ends normally.
 
 Each window gives exactly one result. A result's close sample is the last
 sample that it integrated, and its close word is that sample's word.
@@ -726,7 +727,8 @@ reads in cycle ``A + 2``.
   applied, partial pushes and outstanding skip counts are discarded.
 * Commands for words after the stop word never take effect, so a window that
   has not opened by then gives no result.
-* Open windows end ABORTED at the last sample of the stop word.
+* Windows that would run past the stop word end ABORTED at its last
+  sample.
 * Armed branches cancel without an outcome or action.
 * Results of windows that closed by the stop word still come out on the stream.
 * DAC words are zero from the word after the stop word.
