@@ -393,9 +393,9 @@ pulse does not depend on the number of tones, the matching entry or the number
 of results.
 
 Arms satisfied at the same word resolve in parallel on the same vector. When
-two taken arms start the same channel on the same word, the lower-numbered arm
-wins and each losing start is counted as a collision (sticky COLLISION and
-counter). A feedback start and a PLAY from the channel's own queue on the same
+two or more taken arms start the same channel on the same word, the
+lower-numbered arm wins and the channel counts one collision for that word
+(sticky COLLISION and counter). A feedback start and a PLAY from the channel's own queue on the same
 word meet in the player: the feedback start wins, and the PLAY is dropped and
 counted as a collision.
 
@@ -570,7 +570,7 @@ Global registers
    * - 5
      - COLLISION
      - 3
-     - each start dropped by a collision
+     - each channel and word on which a start was dropped
    * - 6
      - DROP
      - 2
