@@ -1,0 +1,491 @@
+"""Readout line unit tests: windows, integrals and discriminators."""
+
+import itertools
+import random
+
+import cocotb
+import numpy as np
+
+from model import dsp
+from readout_bench import (
+    CFG_FIELDS,
+    DRAIN_CYCLES,
+    FIRST_GOOD_WORD,
+    IDLE_CYCLES,
+    DiscCfg,
+    ReadoutBench,
+    Scenario,
+    guarded,
+    random_adc,
+    random_cfg,
+    sine_adc,
+)
+
+START_WORD = FIRST_GOOD_WORD + 2
+MAX_P = (1 << 17) * (1 << 23) * 2
+THR_MAX = (1 << 47) - 1
+THR_MIN = -(1 << 47)
+COEF_MAX = (1 << 17) - 1
+COEF_MIN = -(1 << 17)
+SAT_MAX = (1 << 23) - 1
+SAT_MIN = -(1 << 23)
+
+
+def base_scenario(name, words, seed):
+    """Random input, a random frequency and phase and a random set per tone."""
+    rng = random.Random(seed)
+    sc = Scenario(name, words)
+    sc.adc = random_adc(np.random.default_rng(seed), len(sc.adc))
+    for tone in range(sc.tones):
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD + rng.randrange(8), rng.getrandbits(32))
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD + rng.randrange(8), rng.getrandbits(32))
+        sc.set_disc(tone, 0, random_cfg(rng))
+    return sc, rng
+
+
+def budget(*scenarios):
+    """Cycle watchdog limit for a test made of these runs."""
+    return sum(sc.words + DRAIN_CYCLES + 40 for sc in scenarios) + IDLE_CYCLES + 100
+
+
+async def run_all(dut, name, scenarios):
+    bench = ReadoutBench(dut, name)
+
+    async def body():
+        await bench.reset()
+        for sc in scenarios:
+            await bench.run(sc)
+        print(f"{name}: {bench.results_checked} results checked")
+
+    await guarded(dut, body(), budget(*scenarios), name)
+    return bench
+
+
+@cocotb.test()
+async def test_start_offsets(dut):
+    """Windows starting at every offset 0 to 7 with assorted lengths."""
+    sc, rng = base_scenario("start_offsets", START_WORD + 8 * 12 * 2 + 20, 101)
+    lengths = [1, 5, 8, 13, 40, 3, 16, 29]
+    for tone in range(sc.tones):
+        offsets = list(range(8))
+        rng.shuffle(offsets)
+        for index, offset in enumerate(offsets * 2):
+            word = START_WORD + 12 * index
+            sc.window(tone, 8 * word + offset, lengths[(index + tone) % len(lengths)])
+    await run_all(dut, "start_offsets", [sc])
+
+
+@cocotb.test()
+async def test_lengths(dut):
+    """Lengths 1, 7, 8 and 9 at every offset, and one window of 65,536."""
+    long_word = START_WORD + 2
+    words = long_word + 65536 // 8 + 8
+    sc, rng = base_scenario("lengths", words, 102)
+    index = 0
+    for length in (1, 7, 8, 9):
+        for offset in range(8):
+            sc.window(0, 8 * (START_WORD + 4 * index) + offset, length)
+            index += 1
+    sc.window(1, 8 * long_word + 3, 65536)
+    print("lengths: tone 0 lengths 1, 7, 8, 9 at offsets 0 to 7, tone 1 one window of 65,536")
+    await run_all(dut, "lengths", [sc])
+
+
+@cocotb.test()
+async def test_single_sample_on_offset_7(dut):
+    """One-sample windows on the last sample of a word."""
+    sc, rng = base_scenario("single_sample", START_WORD + 60, 103)
+    for tone in range(sc.tones):
+        for index in range(10):
+            sc.window(tone, 8 * (START_WORD + 5 * index + tone) + 7, 1)
+    await run_all(dut, "single_sample", [sc])
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Windows on the sample after their predecessor's last, of 1, 7, 8, 9 and 65,536."""
+    long_word = START_WORD + 2
+    words = long_word + 2 * 65536 // 8 + 8
+    sc, rng = base_scenario("back_to_back", words, 104)
+    word = START_WORD
+    # Pairs of one sample on samples 7 and 8 of a word pair
+    for _ in range(4):
+        sc.window(0, 8 * word + 7, 1)
+        sc.window(0, 8 * word + 8, 1)
+        word += 3
+    # Pairs of 7, since two starts would share a word in a longer chain
+    for offset in range(8):
+        start = 8 * word + offset
+        if offset == 0:
+            start += 1
+        sc.window(0, start, 7)
+        sc.window(0, start + 7, 7)
+        word += 4
+    # Chains of 8 and 9
+    for length in (8, 9):
+        start = 8 * word + 5
+        for _ in range(12):
+            sc.window(0, start, length)
+            start += length
+        word = start // 8 + 3
+    # Two windows of 65,536 on tone 1
+    start = 8 * long_word + 6
+    sc.window(1, start, 65536)
+    sc.window(1, start + 65536, 65536)
+    print(f"back_to_back: short chains up to word {word}, two windows of 65,536 on tone 1")
+    await run_all(dut, "back_to_back", [sc])
+
+
+@cocotb.test()
+async def test_two_closes_in_one_word(dut):
+    """Two windows of one tone closing in one word reach both lanes."""
+    sc, rng = base_scenario("two_closes", START_WORD + 120, 105)
+    for tone in range(sc.tones):
+        word = START_WORD + tone
+        # Natural close at offset 5, next window of two samples closes at 7
+        sc.window(tone, 8 * word + 2, 20)
+        sc.window(tone, 8 * (word + 2) + 6, 2)
+        word += 8
+        # Natural close at offset 0, next window of one sample at 1
+        sc.window(tone, 8 * word + 1, 15)
+        sc.window(tone, 8 * (word + 2) + 1, 1)
+        word += 8
+        # Truncated at offset 2, the new window closes at offset 6
+        sc.window(tone, 8 * word + 4, 200)
+        sc.window(tone, 8 * (word + 5) + 3, 4)
+        word += 10
+        # Truncated and new window on the last sample only
+        sc.window(tone, 8 * word, 100)
+        sc.window(tone, 8 * (word + 3) + 7, 1)
+        word += 8
+        # Closes at offsets 0 and 7 after a start on the previous word's last sample
+        sc.window(tone, 8 * word + 7, 2)
+        sc.window(tone, 8 * (word + 1) + 1, 7)
+    await run_all(dut, "two_closes", [sc])
+
+
+@cocotb.test()
+async def test_truncation(dut):
+    """A start inside an open window truncates it with OVERLAP."""
+    sc, rng = base_scenario("truncation", START_WORD + 160, 106)
+    for tone in range(sc.tones):
+        word = START_WORD + 3 * tone
+        sc.window(tone, 8 * word + 3, 200)
+        sc.window(tone, 8 * (word + 10) + 5, 50)
+        sc.window(tone, 8 * (word + 13), 16)
+        sc.window(tone, 8 * (word + 14) + 7, 9)
+        sc.window(tone, 8 * (word + 15) + 1, 300)
+        sc.window(tone, 8 * (word + 60) + 4, 8)
+        sc.window(tone, 8 * (word + 70) + 2, 65536)
+        sc.window(tone, 8 * (word + 71) + 2, 1)
+    await run_all(dut, "truncation", [sc])
+
+
+@cocotb.test()
+async def test_stop_abort(dut):
+    """STOP aborts open windows and discards later ones, a new run starts at seq 0."""
+    stop = START_WORD + 60
+    first, rng = base_scenario("stop_abort", stop + 1, 107)
+    first.window(0, 8 * (START_WORD + 4) + 2, 100)
+    # Ends one sample before the stop word's last, so it is not aborted
+    first.window(0, 8 * (stop - 12), 8 * 12 + 7)
+    first.window(0, 8 * stop + 7, 1000)
+    first.window(0, 8 * (stop + 2) + 3, 20)
+    if first.tones > 1:
+        first.window(1, 8 * (START_WORD + 10) + 4, 16)
+        first.window(1, 8 * (stop - 30) + 5, 2000)
+        first.window(1, 8 * (stop + 14) + 7, 8)
+        first.set_freq(1, 8 * (stop + 1), 0x1234_5678)
+        first.set_phase(1, 8 * (stop + 9) + 4, 0x8000_0000)
+    print(f"stop_abort: stop word {stop}, windows for words {stop + 2} and {stop + 14} discarded")
+    second, _ = base_scenario("restart", START_WORD + 40, 108)
+    second.freq_cmds = [dict() for _ in range(second.tones)]
+    second.phase_cmds = [dict() for _ in range(second.tones)]
+    for tone in range(second.tones):
+        second.window(tone, 8 * START_WORD + tone, 64)
+        second.window(tone, 8 * (START_WORD + 10) + 7, 33)
+    await run_all(dut, "stop_abort", [first, second])
+
+
+@cocotb.test()
+async def test_adc_gap(dut):
+    """Words with ADC valid low while running count as zeros and as gaps."""
+    sc, rng = base_scenario("adc_gap", START_WORD + 90, 109)
+    sc.window(0, 8 * START_WORD + 3, 8 * 40)
+    sc.window(0, 8 * (START_WORD + 45), 16)
+    if sc.tones > 1:
+        sc.window(1, 8 * (START_WORD + 2) + 7, 64)
+        sc.window(1, 8 * (START_WORD + 30), 24)
+    sc.gaps = {
+        0,
+        1,
+        5,
+        START_WORD,
+        START_WORD + 3,
+        START_WORD + 10,
+        START_WORD + 11,
+        START_WORD + 12,
+        START_WORD + 39,
+        START_WORD + 45,
+        START_WORD + 47,
+        sc.stop_word,
+    }
+    bench = ReadoutBench(dut, "adc_gap")
+
+    async def body():
+        await bench.reset()
+        print("adc_gap: four idle cycles with ADC valid low, not counted")
+        await bench.idle(8, gap_cycles=4)
+        await bench.run(sc)
+
+    await guarded(dut, body(), budget(sc) + 10, "adc_gap")
+
+
+@cocotb.test()
+async def test_two_tones_same_frequency(dut):
+    """Two tones on one frequency word, against a coherent input."""
+    freq = 0x1C71_C71D
+    sc, rng = base_scenario("same_frequency", START_WORD + 300, 110)
+    noise = np.random.default_rng(110).normal(0.0, 300.0, len(sc.adc))
+    sc.adc = sine_adc(len(sc.adc), freq, 0x0900_0000, amplitude=30000.0, noise=noise)
+    for tone in range(sc.tones):
+        sc.freq_cmds[tone] = {}
+        sc.phase_cmds[tone] = {}
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, freq)
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD, 0x0900_0000 + 0x2000_0000 * (tone % 2))
+    for tone in range(sc.tones):
+        sc.window(tone, 8 * START_WORD + 1, 1000)
+        sc.window(tone, 8 * (START_WORD + 130) + tone, 700 + 13 * tone)
+    await run_all(dut, "same_frequency", [sc])
+
+
+@cocotb.test()
+async def test_half_band(dut):
+    """Frequency word 0x80000000, alternating samples."""
+    sc, rng = base_scenario("half_band", START_WORD + 100, 111)
+    sc.adc = sine_adc(len(sc.adc), 0x8000_0000, 0, amplitude=32000.0)
+    for tone in range(sc.tones):
+        sc.freq_cmds[tone] = {}
+        sc.phase_cmds[tone] = {}
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, 0x8000_0000)
+        phase = [0, 0x4000_0000, 0x2000_0000, 0xC000_0000][tone % 4]
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD, phase)
+        sc.window(tone, 8 * START_WORD + tone, 8)
+        sc.window(tone, 8 * (START_WORD + 4) + 3, 333)
+        sc.window(tone, 8 * (START_WORD + 50) + 6, 1)
+        sc.window(tone, 8 * (START_WORD + 51), 9)
+    await run_all(dut, "half_band", [sc])
+
+
+@cocotb.test()
+async def test_full_scale_longest(dut):
+    """Full-scale input over windows of 65,536 samples."""
+    first_word = START_WORD
+    words = first_word + 2 * 8192 + 12
+    sc, rng = base_scenario("full_scale", words, 112)
+    count = len(sc.adc)
+    second = 8 * (first_word + 8192 + 2)
+    freq = 0x0D1E_5A3F
+    sc.adc = np.full(count, -32768, dtype=np.int64)
+    for tone in range(sc.tones):
+        sc.freq_cmds[tone] = {}
+        sc.phase_cmds[tone] = {}
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, 0)
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD, 0x4000_0000 * (tone % 2))
+        sc.set_freq(tone, second - 8, freq)
+        sc.set_phase(tone, second - 8, 0x8000_0000 * (tone % 2) + 0x1111_1111)
+        sc.window(tone, 8 * first_word, 65536)
+        sc.window(tone, second, 65536)
+    # Second window follows tone 0's carrier sign at full scale
+    n = np.arange(second, count)
+    carrier, _ = dsp.nco_ideal(dsp.nco_phase(n, freq, 0x1111_1111))
+    sc.adc[second:] = np.where(carrier >= 0, 32767, -32768)
+    print("full_scale: constant -32768 at F 0, then the carrier's sign at F 0x0D1E5A3F")
+    await run_all(dut, "full_scale", [sc])
+
+
+@cocotb.test()
+async def test_integral_accuracy(dut):
+    """Integral within 2^-14 of full scale, windows of 8 to 65,536, three inputs."""
+    rng = random.Random(113)
+    nprng = np.random.default_rng(113)
+    lengths = [8, 9, 16, 100, 257, 1000, 4096, 10007, 30000, 65536]
+    lengths += [int(round(2 ** rng.uniform(3, 16))) for _ in range(6)]
+    gap = 4
+    total_words = sum(length // 8 + gap + 2 for length in lengths)
+    kinds = ("random", "sinusoidal", "full-scale")
+    words = START_WORD + len(kinds) * total_words + 16
+    sc = Scenario("integral", words)
+    for tone in range(sc.tones):
+        sc.set_disc(tone, 0, random_cfg(rng))
+    word = START_WORD
+    plan = []
+    for kind in kinds:
+        order = list(lengths)
+        rng.shuffle(order)
+        for length in order:
+            offset = rng.randrange(8)
+            start = 8 * word + offset
+            freqs = [rng.getrandbits(32) for _ in range(sc.tones)]
+            phases = [rng.getrandbits(32) for _ in range(sc.tones)]
+            if kind != "random" and sc.tones > 1:
+                freqs[1] = freqs[0] if rng.random() < 0.5 else freqs[1]
+            for tone in range(sc.tones):
+                sc.set_freq(tone, 8 * (word - 1), freqs[tone])
+                sc.set_phase(tone, 8 * (word - 1) + rng.randrange(8), phases[tone])
+                tone_length = length if tone == 0 else max(8, length - rng.randrange(8))
+                sc.window(tone, start, tone_length)
+            end = 8 * (word + length // 8 + 2)
+            n = np.arange(8 * word, end)
+            if kind == "random":
+                sc.adc[8 * word : end] = nprng.integers(-32768, 32768, size=n.size)
+            elif kind == "sinusoidal":
+                sc.adc[8 * word : end] = sine_adc(
+                    end, freqs[0], phases[0], amplitude=rng.uniform(20000, 32000),
+                    noise=nprng.normal(0, 200, end),
+                )[8 * word :]
+            else:
+                carrier, _ = dsp.nco_ideal(dsp.nco_phase(n, freqs[0], phases[0]))
+                sc.adc[8 * word : end] = np.where(carrier >= 0, 32767, -32768)
+            plan.append((kind, length, start))
+            word = end // 8 + gap
+    print(f"integral: {len(plan)} windows per tone over {words} words")
+    bench = await run_all(dut, "integral", [sc])
+    print(
+        f"integral: worst I/Q error {bench.worst_fraction:.3e} of the full-scale integral, "
+        f"target {2.0**-14:.3e} (2^-14)"
+    )
+    assert bench.worst_fraction <= 2.0**-14
+
+
+def extreme_cases():
+    """Phase, input level and set of each discriminator case."""
+    cases = []
+    # Both saturate negative, largest P
+    cases.append((0x6000_0000, 32767, 64, DiscCfg(0, COEF_MIN, COEF_MIN, MAX_P - 1, MAX_P)))
+    # Both saturate negative, coefficients at their positive ends, P on THR0
+    low_p = COEF_MAX * SAT_MIN * 2
+    cases.append((0x6000_0000, 32767, 64, DiscCfg(0, COEF_MAX, COEF_MAX, low_p, low_p - 1)))
+    # Opposite saturation, thresholds at both ends
+    cases.append((0x2000_0000, -32768, 64, DiscCfg(0, COEF_MIN, COEF_MAX, THR_MAX, THR_MIN)))
+    cases.append((0x2000_0000, -32768, 64, DiscCfg(0, COEF_MAX, COEF_MIN, THR_MIN, THR_MAX)))
+    # Positive saturation of I alone, P exactly on THR1
+    top_p = COEF_MAX * SAT_MAX
+    cases.append((0x0000_0000, 32767, 64, DiscCfg(0, COEF_MAX, 0, top_p - 1, top_p)))
+    # Zero coefficients, P = 0 against thresholds -1 and 0
+    cases.append((0x1000_0000, 20000, 64, DiscCfg(7, 0, 0, -1, 0)))
+    # Shift 24 without saturation, then 25, 30 and 31 acting as 24
+    for shift in (24, 25, 30, 31, 23):
+        cases.append((0x3000_0000, 32767, 4096, ("shift", shift)))
+    # Longest window at full scale, shift 0 and 31
+    cases.append((0x0000_0000, -32768, 65536, DiscCfg(0, COEF_MAX, COEF_MIN, 0, MAX_P - 1)))
+    cases.append((0x0000_0000, -32768, 65536, ("shift", 31)))
+    return cases
+
+
+def shift_case_cfg(shift, i_sum, q_sum):
+    """Thresholds between the shift-24 projection and the literal shift's."""
+    a, b = COEF_MAX, COEF_MIN
+    effective = min(shift, 24)
+    p_rule = a * dsp.sat(int(i_sum) >> effective, 24) + b * dsp.sat(int(q_sum) >> effective, 24)
+    p_literal = a * dsp.sat(int(i_sum) >> shift, 24) + b * dsp.sat(int(q_sum) >> shift, 24)
+    if p_rule == p_literal:
+        p_literal = p_rule - (1 << 30)
+    middle = (p_rule + p_literal) // 2
+    return DiscCfg(shift, a, b, middle, p_rule + (1 << 22)), p_rule, p_literal
+
+
+@cocotb.test()
+async def test_discriminator_extremes(dut):
+    """SHIFT 0, 23, 24, 25, 30 and 31, coefficient and threshold extremes, leak flag."""
+    cases = extreme_cases()
+    spacing = 40
+    word = START_WORD + 4
+    starts = []
+    for _, _, length, _ in cases:
+        starts.append(word)
+        word += max(spacing, length // 8 + spacing)
+    sc = Scenario("disc_extremes", word + 8)
+    sc.adc = np.zeros(len(sc.adc), dtype=np.int64)
+    for tone in range(sc.tones):
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, 0)
+    for index, ((phase, level, length, cfg), start) in enumerate(zip(cases, starts)):
+        sc.adc[8 * (start - 2) : 8 * (start + length // 8 + 2)] = level
+        for tone in range(sc.tones):
+            sc.set_phase(tone, 8 * (start - 1), phase + tone * 0x0100_0000)
+            sc.window(tone, 8 * start + 2 * (tone % 4), length)
+            n = np.arange(8 * start + 2 * (tone % 4), 8 * start + 2 * (tone % 4) + length)
+            c, s = dsp.nco_ideal(dsp.nco_phase(n, 0, phase + tone * 0x0100_0000))
+            i_sum, q_sum = dsp.integrate_ideal(np.full(length, level), c, s)
+            if isinstance(cfg, tuple):
+                tone_cfg, p_rule, p_literal = shift_case_cfg(cfg[1], i_sum, q_sum)
+                note = f"P {p_rule} by the rule, {p_literal} with the literal shift"
+            else:
+                tone_cfg = cfg
+                note = ""
+            # Sets change halfway between results
+            sc.set_disc(tone, max(0, start - spacing // 2), tone_cfg)
+            state, leak = tone_cfg.judge(i_sum, q_sum)
+            print(
+                f"disc_extremes: case {index} tone {tone} L {length} I {i_sum:.0f} Q {q_sum:.0f} "
+                f"shift {tone_cfg.shift} A {tone_cfg.coef_a} B {tone_cfg.coef_b} "
+                f"THR0 {tone_cfg.thr0} THR1 {tone_cfg.thr1} -> state {state} leak {leak} {note}"
+            )
+    await run_all(dut, "disc_extremes", [sc])
+
+
+def mix_score(old, new, points):
+    """Field mixes of two sets that give an outcome neither whole set gives."""
+    score = 0
+    for size in range(1, len(CFG_FIELDS)):
+        for fields in itertools.combinations(CFG_FIELDS, size):
+            mixed = old.mix(new, fields)
+            for i_sum, q_sum in points:
+                outcome = mixed.judge(i_sum, q_sum)
+                if outcome not in (old.judge(i_sum, q_sum), new.judge(i_sum, q_sum)):
+                    score += 1
+                    break
+    return score
+
+
+@cocotb.test()
+async def test_settings_change(dut):
+    """Sets changed while results are in the pipeline judge each result whole."""
+    rng = random.Random(115)
+    change = START_WORD + 40
+    sc = Scenario("settings_change", change + 60)
+    sc.adc = np.full(len(sc.adc), 20000, dtype=np.int64)
+    for tone in range(sc.tones):
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, 0)
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD, 0x2000_0000 + 0x0800_0000 * tone)
+    # One window of eight per word, so a result closes in every word
+    for tone in range(sc.tones):
+        for word in range(START_WORD, change + 40):
+            sc.window(tone, 8 * word, 8)
+    points = []
+    for tone in range(sc.tones):
+        c, s = dsp.nco_ideal(dsp.nco_phase(np.arange(8), 0, 0x2000_0000 + 0x0800_0000 * tone))
+        points.append(dsp.integrate_ideal(np.full(8, 20000), c, s))
+    best = None
+    for _ in range(600):
+        old = random_cfg(rng)
+        new = random_cfg(rng)
+        old = DiscCfg(rng.randrange(8, 16), old.coef_a, old.coef_b, old.thr0 >> 14, old.thr1 >> 14)
+        new = DiscCfg(rng.randrange(8, 16), new.coef_a, new.coef_b, new.thr0 >> 14, new.thr1 >> 14)
+        score = mix_score(old, new, points)
+        if best is None or score > best[0]:
+            best = (score, old, new)
+    score, old, new = best
+    print(f"settings_change: old {old}")
+    print(f"settings_change: new {new}")
+    print(f"settings_change: {score} of 30 field mixes give an outcome neither set gives")
+    assert score >= 10
+    for tone in range(sc.tones):
+        sc.disc[tone] = [(0, old)]
+        if tone % 2 == 0:
+            sc.set_disc(tone, change, new)
+        else:
+            # Toggle every five words so every result meets a change
+            for index, word in enumerate(range(change - 20, change + 30, 5)):
+                sc.set_disc(tone, word, new if index % 2 == 0 else old)
+    await run_all(dut, "settings_change", [sc])
