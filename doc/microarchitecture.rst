@@ -72,8 +72,9 @@ Commands
 The sequencer delivers each command to its unit in cycle ``word - CMD_LEAD``
 (``CMD_LEAD = 15``), exactly, as a one-cycle ``etq_cmd_t`` or
 ``etq_wait_cmd_t`` with ``valid`` set, the target word tag and the offset. A
-late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and
-arrives in cycle ``c + 1``. Each bus carries at most one command per cycle and
+late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and,
+while running, arrives in cycle ``c + 1``. While idle nothing is delivered, and
+a command retargeted to word 16 arrives in cycle 1 of the run like any other. Each bus carries at most one command per cycle and
 at most one per target word, so units need no command lists of their own, only
 the pipeline that brings a command to its word.
 
