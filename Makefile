@@ -14,8 +14,8 @@ lint: $(BUILDS:%=lint-%)
 
 $(BUILDS:%=lint-%): lint-%:
 	@echo "lint: $* build"
-	$(LINT_VERILATOR) rtl/lint/waivers.vlt -f rtl/etq_$*.f
-	$(LINT_SLANG) -f rtl/etq_$*.f
+	cd rtl && $(LINT_VERILATOR) lint/waivers.vlt -f etq_$*.f
+	cd rtl && $(LINT_SLANG) -f etq_$*.f
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
@@ -25,7 +25,7 @@ elab: $(BUILDS:%=elab-%)
 $(BUILDS:%=elab-%): elab-%:
 	@echo "elab: $* build"
 	@mkdir -p $(BUILD_DIR)/elab
-	$(ELAB_CMD) -f rtl/etq_$*.f > $(BUILD_DIR)/elab/$*.log 2>&1 || { cat $(BUILD_DIR)/elab/$*.log; exit 1; }
+	cd rtl && $(ELAB_CMD) -f etq_$*.f > ../$(BUILD_DIR)/elab/$*.log 2>&1 || { cat ../$(BUILD_DIR)/elab/$*.log; exit 1; }
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
 
 clean:
