@@ -1,0 +1,557 @@
+"""Pulse player tests."""
+
+import itertools
+import random
+
+import cocotb
+import numpy as np
+
+from model import dsp
+from player_bench import random_envelope, run_plan, unpack_samples
+from player_ref import ENV_SAMPLES, PLAYER_LEAD, Plan, Wave, wave_table
+
+SFDR_TARGET_DBC = 84.0
+SFDR_SAMPLES = 8192
+FIRST_WORD = 20
+
+
+def random_waves(rng, lengths=(20, 60), starts=(0, 255)):
+    return wave_table(
+        {w: Wave(rng.randint(*starts), rng.randint(*lengths)) for w in range(16)}
+    )
+
+
+def carrier(run, rng, word=16):
+    """A random frequency and phase from the first command word on."""
+    run.freq(word, rng.randrange(8), rng.getrandbits(32))
+    run.phase(word, rng.randrange(8), rng.getrandbits(32))
+
+
+def first_samples(bench, reference, run):
+    """Starts whose first sample came out non-zero exactly on its sample."""
+    exact = 0
+    for start_run, start, _, length in reference.played_starts:
+        if start_run is not run or length == 0:
+            continue
+        got = unpack_samples(bench.dac[run.cycle(start.word)])
+        if got[start.offset] != 0:
+            exact += 1
+    return exact
+
+
+@cocotb.test()
+async def test_offsets(dut):
+    """PLAY and feedback starts at every offset land on their own sample."""
+    plan = Plan("offsets", seed=301)
+    rng = random.Random(401)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    # Space the pulses so that each starts after a silent stretch of 12 words or more
+    spacing = 24
+    run = plan.run(FIRST_WORD + 2 * 8 * spacing + 30)
+    plan.set_waves(0, random_waves(rng))
+    carrier(run, rng)
+    word = FIRST_WORD
+    for kind in ("play", "feedback"):
+        for offset in range(8):
+            wave = rng.randrange(16)
+            if kind == "play":
+                run.play(word, offset, wave)
+            else:
+                run.feedback(word, wave, offset)
+            word += spacing
+    bench, reference = await run_plan(dut, plan, envelope)
+    print(f"offsets: {first_samples(bench, reference, run)} of 16 pulses began on their exact sample")
+
+    # Measure the feedback start to first DAC sample distance at the port
+    distances = []
+    for arrival, (offset, _) in sorted(plan.feedback.items()):
+        for cycle in range(arrival, arrival + 40):
+            got = unpack_samples(bench.dac[cycle])
+            if got.any():
+                distances.append((cycle - arrival, int(np.argmax(got != 0)), offset))
+                break
+    expected = [(PLAYER_LEAD, offset, offset) for offset in range(8)]
+    assert distances == expected, f"offsets: (cycles, first lane, offset) seen {distances}"
+    print(
+        f"offsets: feedback start to its first DAC sample took {PLAYER_LEAD} cycles at every offset, "
+        f"so a close in word W gives its conditional pulse on word W + 20 + {PLAYER_LEAD}"
+    )
+
+
+@cocotb.test()
+async def test_lengths(dut):
+    """Lengths 1, 7, 8, 9 and 4,096, with envelope wrap-around."""
+    plan = Plan("lengths", seed=302)
+    rng = random.Random(402)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    short = [1, 7, 8, 9]
+    table = {index: Wave(rng.randrange(256), length) for index, length in enumerate(short)}
+    table[4] = Wave(255, 4096)
+    table[5] = Wave(17, 4096)
+    table[6] = Wave(255, 40)
+    plan.set_waves(0, wave_table(table))
+    cases = [(wave, offset) for wave in range(4) for offset in range(8)]
+    cases += [(6, 3), (6, 7), (4, 0), (5, 5), (4, 7)]
+    words = FIRST_WORD + 6 * len(cases) + 3 * (ENV_SAMPLES // 8) + 40
+    run = plan.run(words)
+    carrier(run, rng)
+    word = FIRST_WORD
+    for index, (wave, offset) in enumerate(cases):
+        if index % 3 == 2:
+            run.feedback(word, wave, offset)
+        else:
+            run.play(word, offset, wave)
+        length = table[wave].length
+        word += (offset + length) // 8 + 3
+    await run_plan(dut, plan, envelope)
+    print("lengths: lengths 1, 7, 8, 9 at every offset, 40 and 4,096 across the envelope's end")
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Starts on consecutive words at different offsets, ending or cutting each other."""
+    plan = Plan("back_to_back", seed=303)
+    plan.junk = True
+    rng = random.Random(403)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    count = 240
+    run = plan.run(FIRST_WORD + count + 40)
+    plan.set_waves(0, random_waves(rng, lengths=(1, 24)))
+    carrier(run, rng)
+    for index in range(count):
+        word = FIRST_WORD + index
+        if rng.random() < 0.3:
+            run.feedback(word, rng.randrange(16), rng.randrange(8))
+        else:
+            run.play(word, rng.randrange(8), rng.randrange(16))
+    bench, reference = await run_plan(dut, plan, envelope)
+    cut = sum(1 for _, start, wave, length in reference.played_starts if length < wave.length)
+    print(f"back_to_back: {count} starts on consecutive words, {cut} cut short by the next start")
+
+
+@cocotb.test()
+async def test_restart_inside(dut):
+    """A new start inside a running pulse ends it on the new start's sample."""
+    plan = Plan("restart", seed=304)
+    rng = random.Random(404)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    count = 60
+    run = plan.run(FIRST_WORD + 10 * count + 60)
+    # Waves 0 to 11 are long, 12 to 15 shorter than what is left of a long pulse
+    table = {w: Wave(rng.randrange(256), rng.randint(200, 400)) for w in range(12)}
+    table.update({w: Wave(rng.randrange(256), rng.randint(5, 20)) for w in range(12, 16)})
+    plan.set_waves(0, wave_table(table))
+    carrier(run, rng)
+    word = FIRST_WORD
+    for index in range(count):
+        wave = 12 + rng.randrange(4) if index % 3 == 2 else rng.randrange(12)
+        if index % 4 == 3:
+            run.feedback(word, wave, rng.randrange(8))
+        else:
+            run.play(word, rng.randrange(8), wave)
+        # Leave the old pulse time to show through after a short one
+        word += 12 if wave >= 12 else rng.randint(1, 9)
+    bench, reference = await run_plan(dut, plan, envelope)
+    cut = sum(1 for _, start, wave, length in reference.played_starts if length < wave.length)
+    print(f"restart: {count} starts, {cut} of them ended by the next start, short pulses inside long ones")
+
+
+@cocotb.test()
+async def test_feedback_phase(dut):
+    """Feedback start on a channel whose pulse began 1 to 4 words earlier at every offset."""
+    plan = Plan("feedback_phase", seed=305)
+    rng = random.Random(405)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    cases = list(itertools.product((1, 2, 3, 4), range(8), ("play", "feedback")))
+    gap = 12
+    run = plan.run(FIRST_WORD + 8 + gap * len(cases) + 40)
+    table = {w: Wave(rng.randrange(256), 400) for w in range(8)}
+    table.update({w: Wave(rng.randrange(256), 40) for w in range(8, 16)})
+    plan.set_waves(0, wave_table(table))
+    carrier(run, rng)
+    word = FIRST_WORD + 8
+    for earlier, offset, kind in cases:
+        old_wave = rng.randrange(8)
+        if kind == "play":
+            run.play(word - earlier, offset, old_wave)
+        else:
+            run.feedback(word - earlier, old_wave, offset)
+        run.feedback(word, 8 + rng.randrange(8))
+        word += gap
+    # Reads keep the envelope port busy while the pulses play
+    for index in range(250):
+        plan.read(run.cycle(FIRST_WORD) + 3 * index, rng.randrange(512))
+    bench, reference = await run_plan(dut, plan, envelope)
+    print(
+        f"feedback_phase: {len(cases)} feedback starts on word T with the running pulse begun "
+        "1 to 4 words earlier at offsets 0 to 7, each first sample on sample 0 of T"
+    )
+
+
+@cocotb.test()
+async def test_feedback_against_play(dut):
+    """Feedback and PLAY on one word: feedback wins and a collision is flagged."""
+    plan = Plan("feedback_play", seed=306)
+    rng = random.Random(406)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    run = plan.run(200)
+    plan.set_waves(0, random_waves(rng, lengths=(30, 60)))
+    carrier(run, rng)
+    word = FIRST_WORD
+    # Same word, PLAY on sample 0 and on sample 5
+    for offset in (0, 5, 7):
+        run.play(word, offset, 1)
+        run.feedback(word, 2)
+        word += 12
+    # Neighbouring words do not collide
+    run.feedback(word, 3)
+    run.play(word + 1, 3, 4)
+    word += 12
+    run.play(word, 6, 5)
+    run.feedback(word + 1, 6)
+    word += 12
+    # Same word while an older pulse runs
+    run.play(word, 2, 7)
+    run.play(word + 2, 4, 8)
+    run.feedback(word + 2, 9)
+    bench, reference = await run_plan(dut, plan, envelope)
+    dropped = sum(1 for s in run.starts if s.dropped)
+    assert dropped == 4 and len(bench.collisions) == 4
+    print(
+        f"feedback_play: {dropped} PLAYs dropped against feedback starts, "
+        f"{len(bench.collisions)} collisions"
+    )
+
+
+@cocotb.test()
+async def test_freq_phase_with_play(dut):
+    """SET_FREQ and SET_PHASE on a PLAY's sample and inside a pulse."""
+    plan = Plan("freq_phase", seed=307)
+    rng = random.Random(407)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    run = plan.run(FIRST_WORD + 16 * 10 + 40)
+    plan.set_waves(0, random_waves(rng, lengths=(40, 70)))
+    word = FIRST_WORD
+    for offset in range(8):
+        run.freq(word, offset, rng.getrandbits(32))
+        run.phase(word, offset, rng.getrandbits(32))
+        run.play(word, offset, rng.randrange(16))
+        word += 10
+    for offset in range(8):
+        run.play(word, offset, rng.randrange(16))
+        run.freq(word + 2, (offset + 3) % 8, rng.getrandbits(32))
+        run.phase(word + 3, rng.randrange(8), rng.getrandbits(32))
+        word += 10
+    await run_plan(dut, plan, envelope)
+    print("freq_phase: retunes on the first sample of PLAYs at offsets 0 to 7 and inside pulses")
+
+
+@cocotb.test()
+async def test_special_frequencies(dut):
+    """Half the band, negative and extreme frequency words."""
+    plan = Plan("special_freq", seed=308)
+    rng = random.Random(408)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    settings = [
+        (0x8000_0000, 0),
+        (0x8000_0000, 0x4000_0000),
+        (0x8000_0000, 0x1234_5678),
+        (-1, 0),
+        (-0x1234_5678, 0x0BAD_CAFE),
+        (-0x7FFF_FFFF, 0x8000_0000),
+        (0x7FFF_FFFF, 0),
+        (0, 0x2000_0000),
+    ]
+    run = plan.run(FIRST_WORD + 14 * len(settings) + 40)
+    plan.set_waves(0, random_waves(rng, lengths=(64, 80)))
+    word = FIRST_WORD
+    for index, (freq, phase) in enumerate(settings):
+        run.freq(word, index % 8, freq)
+        run.phase(word, index % 8, phase)
+        run.play(word, (index * 3) % 8, rng.randrange(16))
+        word += 14
+    await run_plan(dut, plan, envelope)
+    print("special_freq: F = 0x80000000, -1, -0x12345678, -0x7fffffff, 0x7fffffff and 0")
+
+
+@cocotb.test()
+async def test_full_scale(dut):
+    """Full-scale envelopes saturate to 16 bits."""
+    plan = Plan("full_scale", seed=309)
+    rng = random.Random(409)
+    extremes = (-32768, -32767, 32767)
+    envelope = [(rng.choice(extremes), rng.choice(extremes)) for _ in range(ENV_SAMPLES)]
+    plan.idle(4)
+    run = plan.run(FIRST_WORD + 300)
+    plan.set_waves(0, random_waves(rng, lengths=(100, 200)))
+    carrier(run, rng)
+    word = FIRST_WORD
+    while word < FIRST_WORD + 260:
+        run.play(word, rng.randrange(8), rng.randrange(16))
+        word += rng.randint(5, 30)
+    bench, _ = await run_plan(dut, plan, envelope)
+    values = np.concatenate([unpack_samples(v) for v in bench.dac.values()])
+    rails = int(np.sum((values == 32767) | (values == -32768)))
+    assert rails > 0, "full_scale: no sample reached the rails"
+    print(f"full_scale: {rails} samples on the 16-bit rails")
+
+
+def access_plan(name, seed, every_word):
+    """Pulses from the lower envelope half while the upper half is rewritten and read back."""
+    plan = Plan(name, seed=seed)
+    rng = random.Random(seed + 100)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    run = plan.run(900)
+    table = {w: Wave(rng.randrange(128), rng.randint(12, 80)) for w in range(8)}
+    table.update({w: Wave(128 + rng.randrange(128), rng.randint(12, 80)) for w in range(8, 16)})
+    plan.set_waves(0, wave_table(table))
+    carrier(run, rng)
+
+    if every_word:
+        for word in range(FIRST_WORD, 480):
+            if word % 5 == 0:
+                run.feedback(word, rng.randrange(8), rng.randrange(8))
+            else:
+                run.play(word, rng.randrange(8), rng.randrange(8))
+    else:
+        sample = 8 * FIRST_WORD + 3
+        while sample < 8 * 480:
+            wave = rng.randrange(8)
+            word, offset = divmod(sample, 8)
+            if rng.random() < 0.2:
+                run.feedback(word, wave, offset)
+            else:
+                run.play(word, offset, wave)
+            sample += table[wave].length
+    start = run.cycle(40)
+    upper = rng.sample(range(256, 512), 120)
+    for index, addr in enumerate(upper):
+        data = [(rng.randint(-23000, 23000), rng.randint(-23000, 23000)) for _ in range(8)]
+        plan.write(start + 2 * index, addr, data)
+        if index % 3 == 0:
+            plan.read(start + 2 * index, addr)
+        if index % 4 == 1:
+            plan.read(start + 2 * index, rng.randrange(256))
+
+    # Pulses from the rewritten half
+    for word in range(560, 840):
+        if word % 2:
+            run.play(word, rng.randrange(8), 8 + rng.randrange(8))
+    return plan, envelope
+
+
+@cocotb.test()
+async def test_envelope_access(dut):
+    """Envelope writes and reads while pulses play back to back."""
+    plan, envelope = access_plan("envelope_access", 310, every_word=False)
+    bench, _ = await run_plan(dut, plan, envelope)
+    assert bench.access_waits, "envelope_access: no accesses measured"
+    print(
+        f"envelope_access: {len(plan.requests)} accesses during back-to-back pulses, longest wait "
+        f"{max(bench.access_waits)} cycles (limit {plan.access_limit}), "
+        f"read latency {bench.read_latencies} cycles"
+    )
+
+
+@cocotb.test()
+async def test_envelope_access_every_word(dut):
+    """Envelope accesses while a pulse starts on every word, waits measured only."""
+    plan, envelope = access_plan("access_every_word", 315, every_word=True)
+    # The specification gives accesses no bound while playback holds both banks
+    plan.access_limit = None
+    bench, _ = await run_plan(dut, plan, envelope)
+    print(
+        f"access_every_word: {len(plan.requests)} accesses, longest wait {max(bench.access_waits)} cycles, "
+        f"read latency {bench.read_latencies} cycles"
+    )
+
+
+@cocotb.test()
+async def test_envelope_rewrite(dut):
+    """Groups rewritten while a pulse reads them give the old or the new samples."""
+    plan = Plan("envelope_rewrite", seed=316)
+    rng = random.Random(416)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    run = plan.run(600)
+    plan.set_waves(0, wave_table({w: Wave(16 * w, 256) for w in range(16)}))
+    carrier(run, rng)
+    word = FIRST_WORD
+    while word < 560:
+        wave = rng.randrange(16)
+        run.play(word, rng.randrange(8), wave)
+        # Rewrite groups of this pulse around the time they are played
+        for group in range(0, 32, 3):
+            addr = 32 * wave + group
+            due = run.cycle(word + group) - rng.randrange(0, 20)
+            data = [(rng.randint(-23000, 23000), rng.randint(-23000, 23000)) for _ in range(8)]
+            plan.write(due, addr, data)
+        word += 33
+    bench, reference = await run_plan(dut, plan, envelope)
+    print(f"envelope_rewrite: {len(plan.requests)} groups rewritten during their own pulses")
+
+
+@cocotb.test()
+async def test_stop(dut):
+    """STOP ends the pulse at the stop word and discards later commands."""
+    plan = Plan("stop", seed=311)
+    rng = random.Random(411)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    stop = 200
+    first = plan.run(stop + 1)
+    plan.set_waves(0, wave_table({0: Wave(3, 4096), 1: Wave(9, 50), 2: Wave(100, 30)}))
+    first.freq(16, 2, 0x1357_9BDF)
+    first.phase(16, 2, 0x2468_ACE0)
+    first.play(150, 3, 0)
+    first.freq(stop + 2, 4, 0x7777_0001)
+    first.phase(stop + 1, 0, 0x4000_0000)
+    first.play(stop + 3, 0, 1)
+    first.feedback(stop + 5, 2)
+    plan.idle(10)
+    second = plan.run(120)
+    second.play(40, 5, 1)
+    second.feedback(60, 2)
+    bench, _ = await run_plan(dut, plan, envelope)
+    print("stop: zeros from the word after the stop word, later commands discarded, next run clean")
+
+
+@cocotb.test()
+async def test_dac_stall(dut):
+    """DAC stalls are counted in running cycles only and never change the samples."""
+    plan = Plan("dac_stall", seed=312)
+    rng = random.Random(412)
+    envelope = random_envelope(rng)
+    plan.idle(20)
+    run = plan.run(300)
+    plan.idle(20)
+    plan.set_waves(0, random_waves(rng))
+    carrier(run, rng)
+    for word in range(FIRST_WORD, 280, 7):
+        run.play(word, rng.randrange(8), rng.randrange(16))
+    plan.tready_low = {c for c in range(len(plan.cycles)) if rng.random() < 0.25}
+    plan.tready_low.add(run.cycle(run.stop_word))
+    plan.tready_low.add(run.cycle(run.stop_word + 1))
+    await run_plan(dut, plan, envelope)
+
+
+@cocotb.test()
+async def test_wave_table_timing(dut):
+    """A start uses its waveform entry as it stood 12 cycles before its first sample."""
+    plan = Plan("wave_timing", seed=313)
+    rng = random.Random(413)
+    envelope = random_envelope(rng)
+    plan.idle(4)
+    deltas = (-16, -14, -13, -12, -11, -10, -8, -4)
+    gap = 40
+    run = plan.run(FIRST_WORD + 30 + gap * len(deltas) * 2 + 20)
+    carrier(run, rng)
+    old = wave_table({3: Wave(10, 24)})
+    new = wave_table({3: Wave(200, 40)})
+    plan.set_waves(0, old)
+    word = FIRST_WORD + 30
+    cases = []
+    for kind in ("play", "feedback"):
+        for delta in deltas:
+            if kind == "play":
+                start = run.play(word, 2, 3)
+            else:
+                start = run.feedback(word, 3, 2)
+            run.waves(word + delta, new)
+            run.waves(word + 20, old)
+            cases.append((start, delta))
+            word += gap
+    bench, reference = await run_plan(dut, plan, envelope)
+    used = {id(start): wave for _, start, wave, _ in reference.played_starts}
+    for start, delta in cases:
+        want = new[3] if delta <= -PLAYER_LEAD else old[3]
+        assert used[id(start)] == want, f"wave_timing: test intent for {start.kind} at delta {delta}"
+    print(
+        f"wave_timing: entries changed {list(deltas)} cycles from the first word, "
+        f"the new one used from {-PLAYER_LEAD} and earlier, for PLAY and feedback starts"
+    )
+
+
+@cocotb.test()
+async def test_sfdr(dut):
+    """SFDR of a constant full-scale envelope over 8,192 samples at five carriers."""
+    plan = Plan("sfdr", seed=314)
+    envelope = [(32767, 0)] * ENV_SAMPLES
+    frequencies = [0x0123_4567, 0x1234_5679, -0x2AAA_AAAB, 0x3333_3333, 0x6789_ABCD]
+    words = SFDR_SAMPLES // 8
+    span = words + 24
+    plan.idle(4)
+    run = plan.run(FIRST_WORD + span * len(frequencies) + 20)
+    plan.set_waves(0, wave_table({0: Wave(0, ENV_SAMPLES)}))
+    starts = []
+    for index, freq in enumerate(frequencies):
+        word = FIRST_WORD + span * index
+        run.freq(word, 0, freq)
+        run.phase(word, 0, 0x1000_0000 * index)
+        run.play(word, 0, 0)
+        run.feedback(word + words // 2, 0)
+        starts.append(word)
+    bench, _ = await run_plan(dut, plan, envelope)
+    figures = []
+    for freq, word in zip(frequencies, starts):
+        samples = np.concatenate([unpack_samples(bench.dac[run.cycle(w)]) for w in range(word, word + words)])
+        assert samples.size == SFDR_SAMPLES
+        figure = dsp.sfdr_dbc(samples.astype(np.float64))
+        figures.append(figure)
+        rate = freq / 2**32
+        print(f"sfdr: F {freq & 0xFFFFFFFF:#010x} ({rate:+.6f} of the rate) {figure:.1f} dBc")
+    print(f"sfdr: lowest {min(figures):.1f} dBc, target {SFDR_TARGET_DBC} dBc")
+    assert min(figures) >= SFDR_TARGET_DBC, f"sfdr: below {SFDR_TARGET_DBC} dBc"
+
+
+@cocotb.test()
+async def test_random(dut):
+    """Random starts, retunes, table changes, envelope writes, stalls and stops."""
+    plan = Plan("random", seed=317)
+    plan.junk = True
+    rng = random.Random(417)
+    envelope = random_envelope(rng, limit=32767)
+    plan.idle(4)
+    table = random_waves(rng, lengths=(1, 300))
+    plan.set_waves(0, table)
+    starts = 0
+    for _ in range(3):
+        words = rng.randint(300, 500)
+        run = plan.run(words)
+        for word in range(16, words + 12):
+            if word - 15 < words - 1 and rng.random() < 0.3:
+                run.play(word, rng.randrange(8), rng.randrange(16))
+                starts += 1
+            # Keep feedback starts to the run's own words, where a collision is specified
+            if word < words and rng.random() < 0.12:
+                run.feedback(word, rng.randrange(16), rng.randrange(8) if rng.random() < 0.3 else 0)
+                starts += 1
+            if word - 15 < words - 1 and rng.random() < 0.05:
+                run.freq(word, rng.randrange(8), rng.getrandbits(32))
+            if word - 15 < words - 1 and rng.random() < 0.05:
+                run.phase(word, rng.randrange(8), rng.getrandbits(32))
+        for word in sorted(rng.sample(range(words), 6)):
+            table = list(table)
+            table[rng.randrange(16)] = Wave(rng.randrange(256), rng.randint(1, 4096))
+            plan.set_waves(run.cycle(word), table)
+            table = tuple(table)
+        for _ in range(40):
+            data = [(rng.randint(-32768, 32767), rng.randint(-32768, 32767)) for _ in range(8)]
+            plan.write(run.cycle(rng.randrange(words)), rng.randrange(512), data)
+        for _ in range(20):
+            plan.read(run.cycle(rng.randrange(words)), rng.randrange(512))
+        plan.idle(rng.randint(1, 20))
+    plan.tready_low = {c for c in range(len(plan.cycles)) if rng.random() < 0.1}
+    # Envelope accesses may wait out a stretch of starts on every word
+    plan.access_limit = None
+    bench, reference = await run_plan(dut, plan, envelope)
+    print(f"random: {starts} starts over {len(plan.runs)} runs, {len(reference.collisions)} collisions")
