@@ -13,5 +13,8 @@ etq_readout_line.sv
 etq_branch.sv
 etq_pulse_player.sv
 etq_result_stream.sv
+etq_regs_axi.sv
+etq_regs_counters.sv
+etq_regs_env.sv
 etq_regs.sv
 etq_top.sv
