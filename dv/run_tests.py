@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the cocotb tests listed in the tests.toml manifests under dv/."""
+"""Run the cocotb tests listed in the tests*.toml manifests under dv/."""
 
 import argparse
 import concurrent.futures
@@ -18,7 +18,7 @@ SIM = ROOT / "tools" / "sim_cocotb.sh"
 
 def load_manifests(pattern):
     tests = []
-    for manifest in sorted(ROOT.glob("dv/**/tests.toml")):
+    for manifest in sorted(ROOT.glob("dv/**/tests*.toml")):
         with open(manifest, "rb") as handle:
             data = tomllib.load(handle)
         for entry in data.get("test", []):
