@@ -3,30 +3,178 @@
 module etq_sequencer
   import etq_pkg::*;
 #(
-  parameter int N_TONES = 16,
-  parameter int N_DRIVE = 16
+    parameter int N_TONES = 16,
+    parameter int N_DRIVE = 16
 ) (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
-  input  logic [WORD_COUNT_W-1:0]                     i_word,
-  input  logic                                        i_running,
-  input  logic                                        i_stop,
-  input  logic                                        i_idle,
-  input  logic                                        i_push_valid,
-  input  logic [QUEUE_IDX_W-1:0]                      i_push_queue,
-  input  etq_instr_t                                  i_push_instr,
-  input  logic [N_TONES+N_DRIVE-1:0]                  i_clear,
-  output logic [N_TONES+N_DRIVE-1:0]                  o_full,
-  output logic [N_TONES+N_DRIVE-1:0][QUEUE_LEVEL_W-1:0] o_level,
-  output etq_cmd_t [N_TONES-1:0]                      o_window_cmd,
-  output etq_cmd_t [N_TONES-1:0]                      o_tone_freq_cmd,
-  output etq_cmd_t [N_TONES-1:0]                      o_tone_phase_cmd,
-  output etq_cmd_t [N_DRIVE-1:0]                      o_play_cmd,
-  output etq_cmd_t [N_DRIVE-1:0]                      o_drive_freq_cmd,
-  output etq_cmd_t [N_DRIVE-1:0]                      o_drive_phase_cmd,
-  output etq_wait_cmd_t [N_DRIVE-1:0]                 o_wait_cmd,
-  input  etq_outcome_t [N_DRIVE-1:0]                  i_outcome,
-  output logic [N_TONES+N_DRIVE-1:0]                  o_late,
-  output logic [N_TONES+N_DRIVE-1:0]                  o_illegal
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic          [   WORD_COUNT_W-1:0]                    i_word,
+    input  logic                                                   i_running,
+    input  logic                                                   i_stop,
+    input  logic                                                   i_idle,
+    input  logic                                                   i_push_valid,
+    input  logic          [    QUEUE_IDX_W-1:0]                    i_push_queue,
+    input  etq_instr_t                                             i_push_instr,
+    input  logic          [N_TONES+N_DRIVE-1:0]                    i_clear,
+    output logic          [N_TONES+N_DRIVE-1:0]                    o_full,
+    output logic          [N_TONES+N_DRIVE-1:0][QUEUE_LEVEL_W-1:0] o_level,
+    output etq_cmd_t      [        N_TONES-1:0]                    o_window_cmd,
+    output etq_cmd_t      [        N_TONES-1:0]                    o_tone_freq_cmd,
+    output etq_cmd_t      [        N_TONES-1:0]                    o_tone_phase_cmd,
+    output etq_cmd_t      [        N_DRIVE-1:0]                    o_play_cmd,
+    output etq_cmd_t      [        N_DRIVE-1:0]                    o_drive_freq_cmd,
+    output etq_cmd_t      [        N_DRIVE-1:0]                    o_drive_phase_cmd,
+    output etq_wait_cmd_t [        N_DRIVE-1:0]                    o_wait_cmd,
+    input  etq_outcome_t  [        N_DRIVE-1:0]                    i_outcome,
+    output logic          [N_TONES+N_DRIVE-1:0]                    o_late,
+    output logic          [N_TONES+N_DRIVE-1:0]                    o_illegal
 );
+
+  localparam int N_QUEUES = N_TONES + N_DRIVE;
+
+  localparam int LOW_W = 32;
+  localparam int HIGH_W = WORD_COUNT_W - LOW_W;
+  localparam int NEAR_W = 6;
+  localparam logic [WORD_COUNT_W-1:0] NEXT_IDLE = WORD_COUNT_W'(1);
+  localparam logic [WORD_COUNT_W-1:0] BEYOND_IDLE = WORD_COUNT_W'(1 + (1 << NEAR_W));
+
+  logic [       LOW_W-1:0] word_next_low_r;
+  logic [      HIGH_W-1:0] word_next_high_r;
+  logic [       LOW_W-1:0] word_beyond_low_r;
+  logic [      HIGH_W-1:0] word_beyond_high_r;
+  logic [WORD_COUNT_W-1:0] word_next;
+  logic [WORD_COUNT_W-1:0] word_beyond;
+  logic [       TAG_W-1:0] word_lead_r;
+  logic                    issue_enable;
+  logic                    dispatch_enable;
+  logic                    run_view;
+  logic [    N_QUEUES-1:0] push_valid;
+
+  // Count W+1, W+65 and W+LEAD alongside the timebase, so no queue adds to W in its issue
+  // path. They hold the idle view (W = 0) from the stop cycle on, because the queues issue
+  // in the drain as if idle. W+65 gives the queues the successor of the high bits of W+1,
+  // and the counters are split at 32 bits, so no carry chain is long.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_running || i_stop) begin
+      word_next_low_r    <= NEXT_IDLE[LOW_W-1:0];
+      word_next_high_r   <= NEXT_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_beyond_low_r  <= BEYOND_IDLE[LOW_W-1:0];
+      word_beyond_high_r <= BEYOND_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_lead_r        <= TAG_W'(LEAD);
+    end else begin
+      word_next_low_r   <= word_next_low_r + 1'b1;
+      word_beyond_low_r <= word_beyond_low_r + 1'b1;
+      word_lead_r       <= word_lead_r + 1'b1;
+      if (&word_next_low_r) word_next_high_r <= word_next_high_r + 1'b1;
+      if (&word_beyond_low_r) word_beyond_high_r <= word_beyond_high_r + 1'b1;
+    end
+  end
+
+  assign word_next       = {word_next_high_r, word_next_low_r};
+  assign word_beyond     = {word_beyond_high_r, word_beyond_low_r};
+
+  assign issue_enable    = !i_stop;
+  assign dispatch_enable = i_running && !i_stop;
+  assign run_view        = i_running && !i_stop;
+
+  // Route pushes
+  always_comb begin
+    for (int q = 0; q < N_QUEUES; q++) begin
+      push_valid[q] = i_push_valid && (int'(i_push_queue) == q);
+    end
+  end
+
+  // Tone queues
+  for (genvar t = 0; t < N_TONES; t++) begin : g_tone
+    // Only the valid bits of unused kinds are checked
+    // verilator lint_off UNUSEDSIGNAL
+    etq_cmd_t      play_cmd;
+    etq_wait_cmd_t wait_cmd;
+    // verilator lint_on UNUSEDSIGNAL
+
+    etq_seq_queue #(
+        .DRIVE(1'b0)
+    ) u_queue (
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_issue_enable       (issue_enable),
+        .i_dispatch_enable    (dispatch_enable),
+        .i_stop               (i_stop),
+        .i_running            (run_view),
+        .i_word_next          (word_next),
+        .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
+        .i_word_lead          (word_lead_r),
+        .i_push_valid         (push_valid[t]),
+        .i_push_instr         (i_push_instr),
+        .i_clear              (i_clear[t]),
+        .o_full               (o_full[t]),
+        .o_level              (o_level[t]),
+        .o_play_cmd           (play_cmd),
+        .o_window_cmd         (o_window_cmd[t]),
+        .o_freq_cmd           (o_tone_freq_cmd[t]),
+        .o_phase_cmd          (o_tone_phase_cmd[t]),
+        .o_wait_cmd           (wait_cmd),
+        .i_outcome            ('0),
+        .o_late               (o_late[t]),
+        .o_illegal            (o_illegal[t])
+    );
+
+    // Tone queues never play or wait
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !play_cmd.valid && !wait_cmd.valid);
+  end
+
+  // Drive queues
+  for (genvar d = 0; d < N_DRIVE; d++) begin : g_drive
+    localparam int Q = N_TONES + d;
+
+    // Only the valid bit of the unused kind is checked
+    // verilator lint_off UNUSEDSIGNAL
+    etq_cmd_t window_cmd;
+    // verilator lint_on UNUSEDSIGNAL
+
+    etq_seq_queue #(
+        .DRIVE(1'b1)
+    ) u_queue (
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_issue_enable       (issue_enable),
+        .i_dispatch_enable    (dispatch_enable),
+        .i_stop               (i_stop),
+        .i_running            (run_view),
+        .i_word_next          (word_next),
+        .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
+        .i_word_lead          (word_lead_r),
+        .i_push_valid         (push_valid[Q]),
+        .i_push_instr         (i_push_instr),
+        .i_clear              (i_clear[Q]),
+        .o_full               (o_full[Q]),
+        .o_level              (o_level[Q]),
+        .o_play_cmd           (o_play_cmd[d]),
+        .o_window_cmd         (window_cmd),
+        .o_freq_cmd           (o_drive_freq_cmd[d]),
+        .o_phase_cmd          (o_drive_phase_cmd[d]),
+        .o_wait_cmd           (o_wait_cmd[d]),
+        .i_outcome            (i_outcome[d]),
+        .o_late               (o_late[Q]),
+        .o_illegal            (o_illegal[Q])
+    );
+
+    // Drive queues never open windows
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_cmd.valid);
+  end
+
+  // Pushes and timebase view
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_push_valid || (int'(i_push_queue) < N_QUEUES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |=> !i_push_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_stop || i_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_idle && i_running));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_idle || (i_word == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_running || (word_next == i_word + 1'b1));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_beyond == word_next + WORD_COUNT_W'(1 << NEAR_W));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_running || i_idle) || (word_lead_r == TAG_W'(i_word + WORD_COUNT_W'(LEAD))));
+
 endmodule

@@ -1,0 +1,572 @@
+// Instruction queue
+
+module etq_seq_queue
+  import etq_pkg::*;
+#(
+    parameter  bit DRIVE  = 1'b0,
+    localparam int NEAR_W = 6,
+    localparam int HIGH_W = WORD_COUNT_W - NEAR_W
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    // Timebase view
+    input  logic                              i_issue_enable,
+    input  logic                              i_dispatch_enable,
+    input  logic                              i_stop,
+    input  logic                              i_running,
+    input  logic          [ WORD_COUNT_W-1:0] i_word_next,
+    input  logic          [       HIGH_W-1:0] i_word_next_high_plus,
+    input  logic          [        TAG_W-1:0] i_word_lead,
+    // Pushes
+    input  logic                              i_push_valid,
+    input  etq_instr_t                        i_push_instr,
+    input  logic                              i_clear,
+    output logic                              o_full,
+    output logic          [QUEUE_LEVEL_W-1:0] o_level,
+    // Commands
+    output etq_cmd_t                          o_play_cmd,
+    output etq_cmd_t                          o_window_cmd,
+    output etq_cmd_t                          o_freq_cmd,
+    output etq_cmd_t                          o_phase_cmd,
+    output etq_wait_cmd_t                     o_wait_cmd,
+    input  etq_outcome_t                      i_outcome,
+    // Events
+    output logic                              o_late,
+    output logic                              o_illegal
+);
+
+  localparam int ADDR_W = $clog2(QUEUE_DEPTH);
+  localparam int POS_W = QUEUE_LEVEL_W + 1;
+  localparam int SLOTS = 3;
+  localparam int ALT_SLOTS = 2;
+  localparam int COUNT_W = 2;
+  localparam int SUM_W = COUNT_W + 1;
+  localparam int RANGE_W = $clog2(LEAD + AHEAD + 1);
+  localparam int CHUNK_W = 8;
+  localparam int CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+
+  // Pending targets span at most nine consecutive words, so four low bits identify one
+  localparam int TAG_BITS = 4;
+  localparam int ARG_W = 32;
+
+  // Command kinds
+  localparam int KINDS = 5;
+  localparam int KIND_PLAY = 0;
+  localparam int KIND_WINDOW = 1;
+  localparam int KIND_FREQ = 2;
+  localparam int KIND_PHASE = 3;
+  localparam int KIND_WAIT = 4;
+
+  localparam logic [POS_W-1:0] FULL_LEVEL = POS_W'(QUEUE_DEPTH);
+
+  typedef struct packed {
+    logic [WORD_COUNT_W-1:0] word;
+    logic [OFFSET_W-1:0]     offset;
+    logic [KINDS-1:0]        kind;
+    logic [SKIP_W-1:0]       skip;
+    logic [MAX_TONES-1:0]    tone_mask;
+    logic [ARG_W-1:0]        arg;
+  } slot_t;
+
+  // Position of a word against the next cycle's issue window
+  typedef struct packed {
+    logic due;
+    logic at_lead;
+    logic late;
+  } reach_t;
+
+  typedef struct packed {
+    logic [KINDS-1:0]     kind;
+    logic [TAG_BITS-1:0]  tag;
+    logic [OFFSET_W-1:0]  offset;
+    logic [MAX_TONES-1:0] tone_mask;
+    logic [ARG_W-1:0]     arg;
+  } entry_t;
+
+  function automatic slot_t decode(input etq_instr_t instr);
+    slot_t slot;
+    slot.word      = instr.sample[SAMPLE_COUNT_W-1:OFFSET_W];
+    slot.offset    = instr.sample[OFFSET_W-1:0];
+    slot.skip      = instr.skip;
+    slot.tone_mask = instr.tone_mask;
+    slot.arg       = instr.arg;
+    slot.kind      = '0;
+    case (instr.opcode)
+      OP_PLAY:        slot.kind[KIND_PLAY] = DRIVE;
+      OP_WINDOW:      slot.kind[KIND_WINDOW] = !DRIVE;
+      OP_SET_FREQ:    slot.kind[KIND_FREQ] = 1'b1;
+      OP_SET_PHASE:   slot.kind[KIND_PHASE] = 1'b1;
+      OP_WAIT_BRANCH: slot.kind[KIND_WAIT] = DRIVE;
+      default:        slot.kind = '0;
+    endcase
+    return slot;
+  endfunction
+
+  // Compare the high bits in byte chunks, combined as a tree
+  function automatic logic less_than(input logic [HIGH_W-1:0] a, input logic [HIGH_W-1:0] b);
+    logic [CHUNKS*CHUNK_W-1:0] a_wide;
+    logic [CHUNKS*CHUNK_W-1:0] b_wide;
+    logic [        CHUNKS-1:0] less;
+    logic [        CHUNKS-1:0] equal;
+    logic                      above_equal;
+    logic                      result;
+    a_wide = (CHUNKS * CHUNK_W)'(a);
+    b_wide = (CHUNKS * CHUNK_W)'(b);
+    for (int i = 0; i < CHUNKS; i++) begin
+      less[i]  = a_wide[i*CHUNK_W+:CHUNK_W] < b_wide[i*CHUNK_W+:CHUNK_W];
+      equal[i] = a_wide[i*CHUNK_W+:CHUNK_W] == b_wide[i*CHUNK_W+:CHUNK_W];
+    end
+    result = 1'b0;
+    for (int i = 0; i < CHUNKS; i++) begin
+      above_equal = 1'b1;
+      for (int j = i + 1; j < CHUNKS; j++) above_equal = above_equal && equal[j];
+      result = result || (less[i] && above_equal);
+    end
+    return result;
+  endfunction
+
+  // Compare once against the next cycle's word, so issue only reads flags. That word is
+  // W+1 while running and 0 otherwise. Only the low six bits are subtracted, and the high
+  // bits are compared with the next word's and their successor, so no carry chain is long.
+  function automatic reach_t reach(
+      input logic [WORD_COUNT_W-1:0] word, input logic [WORD_COUNT_W-1:0] word_next,
+      input logic [HIGH_W-1:0] word_next_high_plus, input logic running);
+    logic   [  NEAR_W:0] low_diff;
+    logic                borrow;
+    logic   [HIGH_W-1:0] high;
+    logic   [HIGH_W-1:0] next_high;
+    logic                ahead;
+    logic                in_range;
+    logic                in_idle_range;
+    reach_t              result;
+    low_diff = {1'b0, word[NEAR_W-1:0]} - {1'b0, word_next[NEAR_W-1:0]};
+    borrow = low_diff[NEAR_W];
+    high = word[WORD_COUNT_W-1:NEAR_W];
+    next_high = word_next[WORD_COUNT_W-1:NEAR_W];
+    ahead = less_than(high, next_high) || ((high == next_high) && borrow);
+    in_range = (borrow ? (high == word_next_high_plus) : (high == next_high)) &&
+        (low_diff[NEAR_W-1:RANGE_W] == '0);
+    in_idle_range = word[WORD_COUNT_W-1:RANGE_W] == '0;
+    if (running) begin
+      result.late    = ahead || (in_range && (low_diff[RANGE_W-1:0] < RANGE_W'(LEAD)));
+      result.at_lead = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD)));
+      result.due     = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD)));
+    end else begin
+      result.late    = in_idle_range && (word[RANGE_W-1:0] < RANGE_W'(LEAD));
+      result.at_lead = in_idle_range && (word[RANGE_W-1:0] <= RANGE_W'(LEAD));
+      result.due     = in_idle_range && (word[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD));
+    end
+    return result;
+  endfunction
+
+  function automatic logic earlier(input logic [POS_W-1:0] a, input logic [POS_W-1:0] b);
+    logic [POS_W-1:0] diff;
+    diff = a - b;
+    return diff[POS_W-1];
+  endfunction
+
+  // Queue positions
+  logic       [        POS_W-1:0] tail_r;
+  logic       [        POS_W-1:0] tail_nxt;
+  logic       [        POS_W-1:0] head_r;
+  logic       [        POS_W-1:0] head_nxt;
+  logic       [        POS_W-1:0] head_issue;
+  logic       [        POS_W-1:0] level;
+  logic                           push;
+
+  // Main head buffer
+  slot_t                          main_slot_r       [        SLOTS];
+  slot_t                          main_slot_nxt     [        SLOTS];
+  reach_t                         main_reach_r;
+  reach_t                         main_reach_nxt;
+  logic       [      COUNT_W-1:0] main_count_r;
+  logic       [      COUNT_W-1:0] main_count_nxt;
+  logic       [        POS_W-1:0] main_fetch_r;
+  logic       [        POS_W-1:0] main_fetch_nxt;
+  logic                           main_inflight_r;
+  logic                           main_inflight_nxt;
+
+  // Alternate head buffer, the continuation after a taken skip
+  slot_t                          alt_slot_r        [    ALT_SLOTS];
+  slot_t                          alt_slot_nxt      [    ALT_SLOTS];
+  reach_t                         alt_reach_r;
+  reach_t                         alt_reach_nxt;
+  logic       [      COUNT_W-1:0] alt_count_r;
+  logic       [      COUNT_W-1:0] alt_count_nxt;
+  logic       [        POS_W-1:0] alt_head_r;
+  logic       [        POS_W-1:0] alt_head_nxt;
+  logic       [        POS_W-1:0] alt_fetch_r;
+  logic       [        POS_W-1:0] alt_fetch_nxt;
+  logic                           alt_inflight_r;
+  logic                           alt_inflight_nxt;
+  logic                           keep_alt;
+
+  // Wait state
+  logic                           waiting_r;
+  logic                           waiting_nxt;
+  logic       [       SKIP_W-1:0] skip_r;
+  logic       [       SKIP_W-1:0] skip_nxt;
+  logic                           resume;
+  logic                           blocked;
+  logic                           use_alt;
+
+  // Buffer that issues in this cycle
+  slot_t                          live_slot         [        SLOTS];
+  reach_t                         live_reach;
+  logic       [      COUNT_W-1:0] live_count;
+  logic       [        POS_W-1:0] live_fetch;
+  logic       [        POS_W-1:0] live_head;
+  logic                           live_inflight;
+  reach_t                         first_reach;
+  reach_t                         second_reach;
+  reach_t                         alt_first_reach;
+
+  // RAM read
+  etq_instr_t                     ram_rdata;
+  slot_t                          read_slot;
+  reach_t                         read_reach;
+  logic                           want_main;
+  logic                           want_alt;
+  logic                           read;
+  logic       [        POS_W-1:0] read_position;
+  logic                           read_written;
+
+  // Issue
+  slot_t                          issue_slot;
+  logic                           flush;
+  logic                           issue;
+  logic                           legal;
+  logic                           duplicate;
+  logic                           accept;
+  logic                           bypass;
+  logic                           insert;
+  logic                           wait_start;
+  logic       [     TAG_BITS-1:0] tag;
+
+  // Pending commands
+  logic       [PENDING_DEPTH-1:0] pending_valid_r;
+  logic       [PENDING_DEPTH-1:0] pending_valid_nxt;
+  entry_t                         pending_r         [PENDING_DEPTH];
+  logic       [PENDING_DEPTH-1:0] hit;
+  logic       [PENDING_DEPTH-1:0] free;
+  logic                           pending_full;
+  etq_cmd_t                       cmd_r             [        KINDS];
+  etq_cmd_t                       cmd_nxt           [        KINDS];
+  logic       [    MAX_TONES-1:0] wait_mask_r;
+  logic       [    MAX_TONES-1:0] wait_mask_nxt;
+
+  logic                           late_r;
+  logic                           illegal_r;
+
+  // Select the continuation on the outcome cycle
+  assign resume  = waiting_r && i_outcome.valid;
+  assign blocked = waiting_r && !i_outcome.valid;
+  assign use_alt = DRIVE && resume && i_outcome.taken && !i_outcome.timeout && (skip_r != '0);
+
+  always_comb begin
+    live_slot[0]  = use_alt ? alt_slot_r[0] : main_slot_r[0];
+    live_slot[1]  = use_alt ? alt_slot_r[1] : main_slot_r[1];
+    live_slot[2]  = main_slot_r[2];
+    live_reach    = use_alt ? alt_reach_r : main_reach_r;
+    live_count    = use_alt ? alt_count_r : main_count_r;
+    live_fetch    = use_alt ? alt_fetch_r : main_fetch_r;
+    live_head     = use_alt ? alt_head_r : head_r;
+    live_inflight = use_alt ? alt_inflight_r : main_inflight_r;
+  end
+
+  // Compute flags for the next cycle
+  assign read_slot = decode(ram_rdata);
+  assign read_reach = reach(read_slot.word, i_word_next, i_word_next_high_plus, i_running);
+  assign first_reach = reach(live_slot[0].word, i_word_next, i_word_next_high_plus, i_running);
+  assign second_reach = reach(live_slot[1].word, i_word_next, i_word_next_high_plus, i_running);
+  assign alt_first_reach = reach(alt_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
+
+  // Decide issue
+  assign issue_slot = live_slot[0];
+  assign flush = i_stop || i_clear;
+  assign pending_full = &pending_valid_r;
+  // A clear discards the head before it can issue
+  assign issue = (live_count != '0) && !blocked && !i_clear && i_issue_enable && live_reach.due &&
+      !pending_full;
+  assign legal = |issue_slot.kind;
+  assign tag = live_reach.late ? i_word_lead[TAG_BITS-1:0] : issue_slot.word[TAG_BITS-1:0];
+
+  // Drop a second command of one kind for one word
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < PENDING_DEPTH; i++) begin
+      if (pending_valid_r[i] && (|(pending_r[i].kind & issue_slot.kind)) && (pending_r[i].tag == tag)) begin
+        duplicate = 1'b1;
+      end
+    end
+  end
+
+  assign accept     = issue && legal && !duplicate;
+  assign bypass     = accept && live_reach.at_lead && i_dispatch_enable;
+  assign insert     = accept && !bypass;
+  assign wait_start = accept && issue_slot.kind[KIND_WAIT];
+
+  // Advance positions
+  assign level      = tail_r - head_r;
+  assign o_full     = level == FULL_LEVEL;
+  assign o_level    = level[POS_W-1] ? '0 : level[QUEUE_LEVEL_W-1:0];
+  assign push       = i_push_valid && !o_full;
+  assign tail_nxt   = tail_r + POS_W'(push);
+  assign head_issue = live_head + POS_W'(issue);
+
+  // Discard unissued instructions, but a clear keeps skip debt
+  always_comb begin
+    if (i_stop) head_nxt = tail_r;
+    else if (i_clear && !earlier(tail_r, head_issue)) head_nxt = tail_r;
+    else head_nxt = head_issue;
+  end
+
+  // Track the wait
+  always_comb begin
+    waiting_nxt = waiting_r;
+    skip_nxt    = skip_r;
+    if (i_stop) begin
+      waiting_nxt = 1'b0;
+      skip_nxt    = '0;
+    end else if (wait_start) begin
+      waiting_nxt = 1'b1;
+      skip_nxt    = issue_slot.skip;
+    end else if (resume) begin
+      waiting_nxt = 1'b0;
+    end
+  end
+
+  // Place the skip continuation from registers, not from the issue decision. A waiting
+  // queue has no skip debt, so a clear always moves its head to the tail.
+  always_comb begin
+    if (wait_start) alt_head_nxt = (i_clear ? tail_r : live_head + 1'b1) + POS_W'(issue_slot.skip);
+    else if (i_clear) alt_head_nxt = tail_r + POS_W'(skip_r);
+    else alt_head_nxt = alt_head_r;
+  end
+
+  // Prefetch, sharing one read when both streams want the same position
+  always_comb begin
+    want_main = ((SUM_W'(live_count) + SUM_W'(live_inflight)) < SUM_W'(SLOTS)) &&
+        earlier(live_fetch, tail_r);
+    want_alt = DRIVE && blocked && (skip_r != '0) &&
+        ((SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) < SUM_W'(ALT_SLOTS)) &&
+        earlier(alt_fetch_r, tail_r);
+    read = (want_main || want_alt) && !flush;
+    read_position = (DRIVE && !want_main) ? alt_fetch_r : live_fetch;
+    main_inflight_nxt = read && want_main;
+    alt_inflight_nxt = read && want_alt && (!want_main || (alt_fetch_r == live_fetch));
+    main_fetch_nxt = flush ? head_nxt : live_fetch + POS_W'(main_inflight_nxt);
+    alt_fetch_nxt = (flush || wait_start) ? alt_head_nxt : alt_fetch_r + POS_W'(alt_inflight_nxt);
+  end
+
+  assign read_written = earlier(read_position, tail_r) && !earlier(read_position, head_r);
+
+  // Shift the issuing buffer into the main one
+  always_comb begin
+    logic               fill;
+    logic [COUNT_W-1:0] count;
+    main_slot_nxt = live_slot;
+    count         = live_count;
+    fill          = use_alt ? alt_inflight_r : main_inflight_r;
+    if (issue) begin
+      main_slot_nxt[0] = live_slot[1];
+      main_slot_nxt[1] = live_slot[2];
+      count            = live_count - 1'b1;
+    end
+    if (fill) begin
+      main_slot_nxt[count] = read_slot;
+      count                = count + 1'b1;
+    end
+    main_count_nxt = flush ? '0 : count;
+
+    if (issue) main_reach_nxt = (live_count >= COUNT_W'(2)) ? second_reach : read_reach;
+    else main_reach_nxt = (live_count != '0) ? first_reach : read_reach;
+  end
+
+  // Fill the alternate buffer while blocked
+  always_comb begin
+    keep_alt     = DRIVE && blocked && !flush;
+    alt_slot_nxt = alt_slot_r;
+    // A read lands in the alternate buffer only while it holds at most one instruction
+    if (DRIVE && alt_inflight_r) alt_slot_nxt[alt_count_r[0]] = read_slot;
+    alt_count_nxt = keep_alt ? alt_count_r + COUNT_W'(alt_inflight_r) : '0;
+    alt_reach_nxt = (alt_count_r != '0) ? alt_first_reach : read_reach;
+  end
+
+  // Load commands due next cycle and retire their entries
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    free  = '0;
+    for (int i = 0; i < PENDING_DEPTH; i++) begin
+      hit[i] = pending_valid_r[i] && i_dispatch_enable && (pending_r[i].tag == i_word_lead[TAG_BITS-1:0]);
+      if (!pending_valid_r[i] && !found) begin
+        free[i] = 1'b1;
+        found   = 1'b1;
+      end
+    end
+    for (int i = 0; i < PENDING_DEPTH; i++) begin
+      pending_valid_nxt[i] = !i_stop && ((pending_valid_r[i] && !hit[i]) || (insert && free[i]));
+    end
+  end
+
+  always_comb begin
+    wait_mask_nxt = '0;
+    for (int k = 0; k < KINDS; k++) begin
+      cmd_nxt[k] = '0;
+      for (int i = 0; i < PENDING_DEPTH; i++) begin
+        if (hit[i] && pending_r[i].kind[k]) begin
+          cmd_nxt[k].valid  = 1'b1;
+          cmd_nxt[k].offset = cmd_nxt[k].offset | pending_r[i].offset;
+          cmd_nxt[k].arg    = cmd_nxt[k].arg | pending_r[i].arg;
+          if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | pending_r[i].tone_mask;
+        end
+      end
+      if (bypass && issue_slot.kind[k]) begin
+        cmd_nxt[k].valid  = 1'b1;
+        cmd_nxt[k].offset = cmd_nxt[k].offset | issue_slot.offset;
+        cmd_nxt[k].arg    = cmd_nxt[k].arg | issue_slot.arg;
+        if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | issue_slot.tone_mask;
+      end
+      if (cmd_nxt[k].valid) cmd_nxt[k].word = i_word_lead[TAG_W-1:0];
+      if (i_stop) cmd_nxt[k] = '0;
+    end
+  end
+
+  // Control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r          <= '0;
+      head_r          <= '0;
+      main_count_r    <= '0;
+      main_fetch_r    <= '0;
+      main_inflight_r <= 1'b0;
+      alt_count_r     <= '0;
+      alt_head_r      <= '0;
+      alt_fetch_r     <= '0;
+      alt_inflight_r  <= 1'b0;
+      waiting_r       <= 1'b0;
+      skip_r          <= '0;
+      pending_valid_r <= '0;
+      late_r          <= 1'b0;
+      illegal_r       <= 1'b0;
+      for (int k = 0; k < KINDS; k++) cmd_r[k] <= '0;
+    end else begin
+      tail_r          <= tail_nxt;
+      head_r          <= head_nxt;
+      main_count_r    <= main_count_nxt;
+      main_fetch_r    <= main_fetch_nxt;
+      main_inflight_r <= main_inflight_nxt;
+      alt_count_r     <= alt_count_nxt;
+      alt_head_r      <= alt_head_nxt;
+      alt_fetch_r     <= alt_fetch_nxt;
+      alt_inflight_r  <= alt_inflight_nxt;
+      waiting_r       <= waiting_nxt;
+      skip_r          <= skip_nxt;
+      pending_valid_r <= pending_valid_nxt;
+      late_r          <= issue && legal && live_reach.late;
+      illegal_r       <= issue && (!legal || duplicate);
+      for (int k = 0; k < KINDS; k++) cmd_r[k] <= cmd_nxt[k];
+    end
+  end
+
+  // Buffered instructions, qualified by the counts and valid bits
+  always_ff @(posedge i_clk) begin
+    main_slot_r  <= main_slot_nxt;
+    main_reach_r <= main_reach_nxt;
+    alt_slot_r   <= alt_slot_nxt;
+    alt_reach_r  <= alt_reach_nxt;
+    wait_mask_r  <= wait_mask_nxt;
+    for (int i = 0; i < PENDING_DEPTH; i++) begin
+      if (insert && free[i]) begin
+        pending_r[i].kind      <= issue_slot.kind;
+        pending_r[i].tag       <= tag;
+        pending_r[i].offset    <= issue_slot.offset;
+        pending_r[i].tone_mask <= issue_slot.tone_mask;
+        pending_r[i].arg       <= issue_slot.arg;
+      end
+    end
+  end
+
+  etq_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(etq_instr_t))
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_we   (push),
+      .i_waddr(tail_r[ADDR_W-1:0]),
+      .i_wdata(i_push_instr),
+      .i_re   (read),
+      .i_raddr(read_position[ADDR_W-1:0]),
+      .o_rdata(ram_rdata)
+  );
+
+  // Commands, never in the stop cycle
+  always_comb begin
+    o_play_cmd         = cmd_r[KIND_PLAY];
+    o_window_cmd       = cmd_r[KIND_WINDOW];
+    o_freq_cmd         = cmd_r[KIND_FREQ];
+    o_phase_cmd        = cmd_r[KIND_PHASE];
+    o_play_cmd.valid   = cmd_r[KIND_PLAY].valid && !i_stop;
+    o_window_cmd.valid = cmd_r[KIND_WINDOW].valid && !i_stop;
+    o_freq_cmd.valid   = cmd_r[KIND_FREQ].valid && !i_stop;
+    o_phase_cmd.valid  = cmd_r[KIND_PHASE].valid && !i_stop;
+  end
+
+  // Reserved argument bits are ignored
+  // verilator lint_off UNUSEDSIGNAL
+  etq_wait_arg_t wait_arg;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    wait_arg             = cmd_r[KIND_WAIT].arg;
+    o_wait_cmd.valid     = cmd_r[KIND_WAIT].valid && !i_stop;
+    o_wait_cmd.word      = cmd_r[KIND_WAIT].word;
+    o_wait_cmd.offset    = cmd_r[KIND_WAIT].offset;
+    o_wait_cmd.tone_mask = wait_mask_r;
+    o_wait_cmd.first     = wait_arg.first;
+    o_wait_cmd.last      = wait_arg.last;
+    o_wait_cmd.timeout   = wait_arg.timeout;
+  end
+
+  assign o_late    = late_r;
+  assign o_illegal = illegal_r;
+
+  // Queue and buffer bounds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !level[POS_W-1] || ((head_r - tail_r) < POS_W'(1 << SKIP_W)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level[POS_W-1] || (level <= FULL_LEVEL));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_push_valid && o_full));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (SUM_W'(main_count_r) + SUM_W'(main_inflight_r)) <= SUM_W'(SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) <= SUM_W'(ALT_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !issue || (live_count != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read || read_written);
+
+  // Pending set
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || (free != '0));
+
+  // One command per bus, none from the stop cycle on
+  for (genvar k = 0; k < KINDS; k++) begin : g_bus_check
+    logic [PENDING_DEPTH:0] source;
+    always_comb begin
+      for (int i = 0; i < PENDING_DEPTH; i++) source[i] = hit[i] && pending_r[i].kind[k];
+      source[PENDING_DEPTH] = bypass && issue_slot.kind[k];
+    end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cmd_r[k].valid || i_stop || i_dispatch_enable);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_play_cmd.valid || o_window_cmd.valid || o_freq_cmd.valid || o_phase_cmd.valid ||
+      o_wait_cmd.valid) || i_dispatch_enable);
+
+  // Wait and outcome
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_outcome.valid || waiting_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) DRIVE || !waiting_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !waiting_r || (alt_head_r == head_r + POS_W'(skip_r)));
+
+endmodule
