@@ -1,0 +1,1 @@
+"""Etamine-QCS transaction model."""

@@ -1,0 +1,111 @@
+"""Run timeline from CTRL writes."""
+
+from dataclasses import dataclass, field
+
+from .regmap import CTRL_START, CTRL_STOP, START_TO_WORD0, STOP_DRAIN
+
+
+@dataclass
+class Run:
+    index: int
+    start_accept: int
+    w0: int
+    held: bool = False
+    stop_accept: int | None = None
+    notes: list = field(default_factory=list)
+
+    @property
+    def stop_cycle(self):
+        return None if self.stop_accept is None else self.stop_accept + START_TO_WORD0
+
+    @property
+    def stop_word(self):
+        return None if self.stop_accept is None else self.stop_cycle - self.w0
+
+    @property
+    def drain_end(self):
+        return None if self.stop_accept is None else self.stop_cycle + STOP_DRAIN
+
+    @property
+    def idle_from(self):
+        return None if self.stop_accept is None else self.drain_end + 1
+
+    def cycle_of_word(self, word):
+        return self.w0 + word
+
+    def running(self, cycle):
+        return cycle >= self.w0 and (self.stop_cycle is None or cycle <= self.stop_cycle)
+
+    def stopping(self, cycle):
+        return self.stop_cycle is not None and self.stop_cycle < cycle <= self.drain_end
+
+    def active(self, cycle):
+        return self.running(cycle) or self.stopping(cycle)
+
+    def word_applies(self, word):
+        """A command for this word takes effect in this run."""
+        return self.stop_word is None or word <= self.stop_word
+
+
+class Timebase:
+    """Incremental run state, fed with CTRL writes in acceptance order."""
+
+    def __init__(self):
+        self.runs = []
+        self.notes = []
+
+    def ctrl(self, cycle, value):
+        arrive = cycle + 1
+        if value & CTRL_STOP:
+            run = self.run_at(arrive)
+            if run is not None and run.running(arrive) and run.stop_accept is None:
+                run.stop_accept = cycle
+            else:
+                self.notes.append(f"STOP accepted in cycle {cycle} while not running is ignored")
+            return
+        if not value & CTRL_START:
+            return
+        if self.runs and self.runs[-1].w0 > arrive:
+            self.notes.append(f"START in cycle {cycle} while a start is held is ignored")
+            return
+        run = self.run_at(arrive)
+        if run is None:
+            self.runs.append(Run(len(self.runs), cycle, cycle + START_TO_WORD0))
+        elif run.running(arrive) and (run.stop_cycle is None or arrive < run.stop_cycle):
+            self.notes.append(f"START in cycle {cycle} while running is ignored")
+        else:
+            self.runs.append(Run(len(self.runs), cycle, run.idle_from, held=True))
+
+    def run_at(self, cycle):
+        """Run that is running or draining in this cycle."""
+        for run in reversed(self.runs):
+            if run.active(cycle):
+                return run
+        return None
+
+    def state(self, cycle):
+        run = self.run_at(cycle)
+        if run is None:
+            return "idle"
+        return "running" if run.running(cycle) else "stopping"
+
+    def word(self, cycle):
+        """W as read in this cycle, zero while idle."""
+        run = self.run_at(cycle)
+        return 0 if run is None else cycle - run.w0
+
+    def run_for_issue(self, cycle):
+        """Run in which a command issued in this cycle takes effect."""
+        run = self.run_at(cycle)
+        if run is not None:
+            return run
+        for run in self.runs:
+            if run.w0 > cycle:
+                return run
+        return None
+
+    def next_run_start(self, cycle):
+        for run in self.runs:
+            if run.w0 > cycle:
+                return run.w0
+        return None

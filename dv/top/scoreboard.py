@@ -1,0 +1,192 @@
+"""Scoreboards of the top-level tests: results, DAC words, branches, counters."""
+
+import numpy as np
+
+from model import regmap as rm
+from model.dsp import PLAYER_TOLERANCE
+
+SHOW = 12
+
+
+class Checker:
+    def __init__(self, log, name):
+        self.log = log
+        self.name = name
+        self.failures = []
+
+    def fail(self, message):
+        self.failures.append(message)
+        if len(self.failures) <= SHOW:
+            self.log.error(f"{self.name}: {message}")
+
+    def summary(self):
+        if len(self.failures) > SHOW:
+            self.log.error(f"{self.name}: {len(self.failures) - SHOW} more failures not shown")
+        return not self.failures
+
+
+class ResultScoreboard(Checker):
+    """Exactly one result per opened window, in window order per tone, each
+    within the integral bound and judged by the discriminator rule."""
+
+    def __init__(self, log, build, records, received, stalled=False):
+        super().__init__(log, "results")
+        self.observed = {}
+        self.arrivals = {}
+        self.worst = 0.0
+        self.matched = 0
+        self.missing = 0
+        for tone in range(build.n_tones):
+            self._tone(tone, records[tone], received.get(tone, []), stalled)
+
+    def _tone(self, tone, expected, got, stalled):
+        if not stalled and len(got) != len(expected):
+            self.fail(f"tone {tone}: {len(got)} records for {len(expected)} windows")
+        position = 0
+        for cycle, record in got:
+            # With the stream stalled a record may be dropped, never reordered
+            while stalled and position < len(expected) and expected[position].seq != record.seq:
+                position += 1
+                self.missing += 1
+            if position >= len(expected):
+                self.fail(f"tone {tone}: record seq {record.seq} in cycle {cycle} has no window")
+                continue
+            want = expected[position]
+            errors = want.check(record)
+            for error in errors:
+                self.fail(f"{want.describe()} (cycle {cycle}): {error}")
+            self.worst = max(self.worst, want.integral_error(record))
+            self.observed[(want.run, want.tone, want.number)] = record
+            self.arrivals[(want.run, want.tone, want.number)] = cycle
+            self.matched += 1
+            position += 1
+        if stalled:
+            self.missing += len(expected) - position
+
+
+class DacScoreboard(Checker):
+    """Every DAC sample of every channel in every cycle: exactly zero outside
+    pulses and within the player's tolerance inside them."""
+
+    def __init__(self, log, prediction, env, first_cycle):
+        super().__init__(log, "dac")
+        self.bad_samples = set()
+        self.compared = 0
+        self.played = 0
+        build = prediction.build
+        for cycle in range(first_cycle, env.cycle + 1):
+            raw = env.dac[cycle - 1]
+            for channel in range(build.n_drive):
+                want = prediction.dac_word(channel, cycle)
+                zero = np.isnan(want)
+                self.compared += 8
+                if raw is None:
+                    self.fail(f"cycle {cycle}: channel {channel} DAC word is not known (X or Z)")
+                    continue
+                word = (raw >> (128 * channel)) & ((1 << 128) - 1)
+                if zero.all():
+                    if word:
+                        self.fail(f"cycle {cycle}: channel {channel} DAC word {rm.unpack_word(word)},"
+                                  f" expected all zero")
+                        self._mark(prediction, channel, cycle, range(8))
+                    continue
+                got = np.array(rm.unpack_word(word), dtype=np.float64)
+                target = np.clip(want, -32768, 32767)
+                bad = [k for k in range(8) if (zero[k] and got[k] != 0)
+                       or (not zero[k] and abs(got[k] - target[k]) > PLAYER_TOLERANCE)]
+                self.played += int((~zero).sum())
+                if bad:
+                    shown = ["0" if zero[k] else f"{want[k]:.1f}" for k in range(8)]
+                    self.fail(f"cycle {cycle}: channel {channel} DAC word {[int(v) for v in got]},"
+                              f" expected {shown} (samples {bad} off)")
+                    self._mark(prediction, channel, cycle, bad)
+
+    def _mark(self, prediction, channel, cycle, offsets):
+        for run in prediction.runs:
+            if run.running(cycle):
+                word = cycle - run.w0
+                for offset in offsets:
+                    self.bad_samples.add((run.index, channel, 8 * word + offset))
+
+
+class BranchScoreboard(Checker):
+    """Exactly one action per satisfied branch and none otherwise: every start of
+    a taken arm shows on the DAC as predicted, and the DAC check already
+    rejects any pulse that no arm or PLAY started."""
+
+    def __init__(self, log, prediction, dac):
+        super().__init__(log, "branch")
+        self.actions = 0
+        self.satisfied = 0
+        for arm in prediction.arms:
+            log.info(f"branch: {arm.describe()}")
+            if arm.satisfied_word is not None and not arm.cancelled:
+                self.satisfied += 1
+            if not arm.taken or arm.cancelled:
+                continue
+            shown = True
+            for run_index, channel, start in self._starts(prediction, arm):
+                span = range(start.sample, start.end)
+                if any((run_index, channel, n) in dac.bad_samples for n in span):
+                    shown = False
+                    self.fail(f"{arm.describe()}: the start on channel {channel} at sample"
+                              f" {start.sample} is not on the DAC as predicted")
+            if shown:
+                self.actions += 1
+
+    @staticmethod
+    def _starts(prediction, arm):
+        for (run_index, channel), player in prediction.players.items():
+            for start in player.starts:
+                if start.source == "feedback" and start.owner is arm:
+                    yield run_index, channel, start
+
+
+async def check_counters(env, prediction, checker, drops=None):
+    """Read every counter and ERROR at the end and compare with the model's range.
+    With the stream stalled, DROP must equal the records that did not arrive."""
+    for counter in range(rm.COUNTERS):
+        value, resp = await env.read(rm.REG_COUNT_BASE + 4 * counter)
+        low, high = prediction.counters[counter]
+        if counter == rm.COUNT_DROP and drops is not None:
+            low = high = drops
+        name = rm.COUNT_NAMES[counter]
+        if resp != rm.RESP_OKAY:
+            checker.fail(f"COUNT[{counter}] {name} read answered {resp}")
+        elif not low <= value <= high:
+            checker.fail(f"COUNT[{counter}] {name} is {value}, expected {low}"
+                         + (f" to {high}" if high != low else ""))
+        else:
+            env.log.info(f"counter {name} = {value}")
+    value, resp = await env.read(rm.REG_ERROR)
+    must, may = prediction.errors
+    if resp != rm.RESP_OKAY or value & must != must or value & ~may:
+        names = [rm.ERR_NAMES[b] for b in range(9) if value >> b & 1]
+        checker.fail(f"ERROR is {value:#05x} {names}, expected at least {must:#05x} and at most {may:#05x}")
+    else:
+        env.log.info(f"ERROR = {value:#05x}")
+
+
+def check_write_responses(env, prediction, checker):
+    expected = [item.resp for item in prediction.regs.writes]
+    got = [resp for _, resp in env.write_resps]
+    if len(got) != len(expected):
+        checker.fail(f"{len(got)} write responses for {len(expected)} accepted writes")
+    for index, (want, have) in enumerate(zip(expected, got)):
+        if want != have:
+            item = prediction.regs.writes[index]
+            checker.fail(f"write {item.addr:#07x} ({item.what}) in cycle {item.cycle} answered {have},"
+                         f" expected {want}")
+
+
+def check_read_responses(env, prediction, checker):
+    """Responses of the reads so far, and the values of the constant registers."""
+    for _, cycle, addr, data, resp in env.reads:
+        want = prediction.regs.read_resp(addr)
+        if resp != want:
+            checker.fail(f"read {addr:#07x} in cycle {cycle} answered {resp}, expected {want}")
+        fixed = prediction.regs.fixed_read(addr)
+        if want == rm.RESP_SLVERR and data != 0:
+            checker.fail(f"unmapped read {addr:#07x} in cycle {cycle} returned {data:#x}, expected zero")
+        if fixed is not None and data != fixed:
+            checker.fail(f"read {addr:#07x} in cycle {cycle} returned {data:#x}, expected {fixed:#x}")
