@@ -227,28 +227,37 @@ below decide when an instruction is late.
 
 In each cycle ``c`` a queue issues its oldest instruction if all of these hold:
 
-* the queue is not waiting on a WAIT_BRANCH and the block is not stopping;
+* the queue is not waiting on a WAIT_BRANCH and ``c`` is not the stop cycle;
 * the instruction's word is at most ``W(c) + LEAD + AHEAD``, where ``W(c)`` is
-  0 while the block is idle;
-* fewer than 9 instructions of the queue have been issued and not yet taken
-  effect;
+  taken as 0 while the block is idle or draining;
+* fewer than 9 issued instructions of the queue are pending;
 * the instruction's push completed at least 4 cycles earlier.
 
-So a queue issues at most one instruction per cycle, and it keeps issuing while
-the block is idle. A program that you push before START is issued in advance,
-and up to 9 instructions on the first words of a run (word 16 or later) are on
-time. A skipped illegal instruction uses its issue cycle.
+An issued instruction is pending until its delivery cycle, the cycle in which
+``W`` reads its word minus 15 (the cycle after its issue for a late one while
+running), and in that cycle it no longer counts, so another instruction can
+issue in it. Nothing is delivered while the block is idle or draining, so
+instructions issued then stay pending until the run starts. A skipped or
+dropped instruction uses its issue cycle but is never pending.
+
+So a queue issues at most one instruction per cycle and sustains one per word.
+It keeps issuing while the block is idle or draining, so a program that you
+push before START is issued in advance, and up to 9 instructions on the first
+words of a run (word 16 or later) are on time.
 
 An instruction issued in cycle ``c`` is on time if its word is at least
 ``W(c) + LEAD``. It then takes effect on its own word and offset. Otherwise it
 is late. A late instruction takes effect on word ``W(c) + LEAD`` at its own
 offset, and sets the sticky LATE error and the late counter. Programs therefore
-place their first instruction at word 16 or later.
+place their first instruction at word 16 or later, so samples 0 to 127 of a run
+cannot carry a pulse, window or retune.
 
 Instructions of one queue may share a word, such as a SET_PHASE and a PLAY on
 one sample. Each queue applies at most one command of each kind (PLAY, WINDOW,
 SET_FREQ, SET_PHASE, WAIT_BRANCH) per word. A second command of one kind for a
-word that already holds one from the same queue is dropped and sets ILLEGAL.
+word that already holds one from the same queue is dropped and sets ILLEGAL,
+and a late one that is dropped this way sets LATE as well. An illegal opcode
+sets only ILLEGAL.
 Because one WINDOW start per tone and word is allowed, two windows of one tone
 cannot start in one word (see Readout).
 
@@ -259,8 +268,8 @@ is issued.
 WAIT_BRANCH and the resume distance
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A WAIT_BRANCH arms the branch unit on its sample and stops its queue from
-issuing until the outcome returns. The outcome reaches the queue in the
+A WAIT_BRANCH arms the branch unit on its sample. From the cycle in which it
+issues, its queue issues nothing until the outcome returns. The outcome reaches the queue in the
 hand-off cycle (``W + 20``, see Branch unit). The queue issues the first
 instruction of the continuation in that cycle and one more in each following
 cycle. The nth instruction after the WAIT_BRANCH is therefore on time if its
@@ -345,10 +354,16 @@ Each result is discriminated with the tone's live settings:
 
 You write the settings into a shadow set and then write the tone's COMMIT
 register, which copies the whole set to the live one at once. A result is
-always judged by one complete set. Results that close 16 or more words before
-the word in which the COMMIT write is accepted use the old set, and results
-that close 16 or more words after it use the new set. In between, either set
-may be used.
+always judged by one complete set. Let ``c`` be the cycle in which the COMMIT
+write is accepted. A result whose close word's ADC word was accepted in cycle
+``c - 16`` or earlier uses the old set, and one accepted in cycle ``c + 16`` or
+later uses the new set. In between, either set may be used. A commit while the
+block is idle therefore applies to the whole next run.
+
+The state of a result cannot be predicted from this page when its projection
+lies within ``E = |A|*(L*2^16 >> SHIFT) + |B|*(L*2^16 >> SHIFT) + 2`` of a
+threshold, because the NCO is specified only to within 2 LSB. Tests keep their
+projections outside that band.
 
 Branch unit
 -----------
@@ -404,9 +419,10 @@ Table entries
 
 You write an entry into the shadow entry and then write its index to
 TBL_COMMIT, which copies the shadow into the entry at once. An evaluation sees
-either the old entry or the new one, never a mix. Arms satisfied at words 32
-or more after the word in which the commit is accepted see the new entry, and
-arms satisfied 32 or more words before it see the old one.
+either the old entry or the new one, never a mix. Let ``c`` be the cycle in
+which the commit is accepted. An arm satisfied at a word whose ADC word was
+accepted in cycle ``c - 32`` or earlier sees the old entry, and one in cycle
+``c`` or later sees the new entry. In between, either may be seen.
 
 Pulse player
 ------------
@@ -429,8 +445,9 @@ output is within 5 LSB.
 Starts come from PLAY instructions (on their sample) and from taken branches
 (on sample 0 of ``W + 32``). Pulses can follow each other on consecutive words
 at any offsets. A waveform table entry is read when its start is decoded, 12
-cycles before its first sample, so a change must be written at least 16 cycles
-earlier to be used.
+cycles before its first word. A write accepted in cycle ``c`` is used by pulses
+whose first word is in cycle ``c + 13`` or later, and not by pulses whose first
+word is in cycle ``c + 12`` or earlier.
 
 Result stream
 -------------
@@ -470,17 +487,21 @@ tone has staging for four records. Once a transfer is offered it holds until
 accepted, and records that arrive meanwhile wait for the next transfer. A
 result that finds its tone's staging full is dropped and counted (DROP). While
 ``i_res_tready`` is high no result is dropped, because a tone closes at most
-two windows in one word and at most ``k + 1`` in ``k`` words. Nothing on the
-stream delays the branch path.
+two windows in one word and at most ``k + 1`` in ``k`` words. This holds when
+``i_res_tready`` has been high in every cycle since the tone's staging was
+last empty. Nothing on the stream delays the branch path.
 
 Registers
 ---------
 
 The AXI4-Lite port handles one write and one read at a time and answers each
-with a registered response. WSTRB is ignored and every write writes the whole
-register. Unmapped addresses, including those of absent tones, channels and
-queues, answer SLVERR, and their reads return zero. Writes to read-only
-registers are ignored. Write-only registers read as zero.
+with a registered response. A write accepted in cycle ``A`` acts at the end of
+that cycle, and the next write is accepted in cycle ``A + 2`` at the earliest.
+WSTRB is ignored and every write writes the whole register. Unmapped
+addresses, including those of absent tones, channels and queues, and addresses
+that are not a multiple of 4 answer SLVERR, and their reads return zero. Writes
+to read-only registers are ignored and answered OKAY. Write-only registers read
+as zero.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -584,8 +605,11 @@ Global registers
      - 7
      - each channel and running cycle with DAC ``tready`` low
 
-Events in one cycle add up, so two queues late in one cycle add two. ``o_irq``
-is high while ``ERROR & IRQ_ENABLE`` is not zero.
+Events in one cycle add up, so two queues late in one cycle add two. Counters
+and ERROR take an event one cycle after the event. A write that clears a
+counter or an ERROR bit in cycle ``A`` therefore loses the events of cycle
+``A - 1`` and keeps those from cycle ``A`` on. ``o_irq`` is high, one cycle
+behind ERROR, while ``ERROR & IRQ_ENABLE`` is not zero.
 
 Discriminator settings
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -699,6 +723,9 @@ push staging, so pushes to different queues may interleave.
        partial push
 
 A PUSH3 to a full queue is dropped, answered with SLVERR, and sets QUEUE_FULL.
+The push staging keeps its words after a PUSH3, so you can repeat a refused
+PUSH3 alone. Reset, CLEAR and STOP set the staging to zero, and a PUSH3 commits
+whatever the staging holds.
 
 Waveform tables
 ^^^^^^^^^^^^^^^
@@ -723,24 +750,34 @@ STOP, START and the drain
 STOP written in cycle ``A`` ends the run at the stop word, the word that ``W``
 reads in cycle ``A + 2``.
 
-* Every queue is flushed once, in cycle ``A + 2``. Instructions not yet
-  applied, partial pushes and outstanding skip counts are discarded.
+* Every queue is flushed once, at the end of cycle ``A + 2``. Instructions not
+  yet applied, partial pushes and outstanding skip counts are discarded, and a
+  queue that waits on a WAIT_BRANCH stops waiting. Instructions issued up to
+  cycle ``A + 1`` count as issued, so their LATE and ILLEGAL errors stand.
 * Commands for words after the stop word never take effect, so a window that
   has not opened by then gives no result.
 * Windows that would run past the stop word end ABORTED at its last
   sample.
-* Armed branches cancel without an outcome or action.
+* Outcomes whose hand-off cycle is ``A + 2`` or earlier are delivered. Every
+  later outcome, action, timeout and collision is cancelled.
 * Results of windows that closed by the stop word still come out on the stream.
 * DAC words are zero from the word after the stop word.
 
 The block then drains for 64 cycles, ``A + 3`` to ``A + 66``, with STATUS
 showing STOPPING, and is idle from cycle ``A + 67``. Pushes accepted after the
-STOP write are kept for the next run and issued from the first idle cycle.
+STOP write are kept for the next run. They are issued during the drain and
+while idle as described in "Issue and lead". The register port accepts at most
+one write every two cycles, so the first write after STOP is accepted in cycle
+``A + 2`` or later and its push is never flushed.
+
+RUNNING in STATUS, and the running cycles counted by ADC_GAP and DAC_STALL, are
+the cycles from ``W = 0`` to the stop cycle ``A + 2``, both included.
 
 START while running is ignored. START while stopping is held (STATUS shows
 START_HELD) and is carried out when the drain ends, so ``W`` reads 0 in cycle
-``A + 67``. A new run clears the window numbers and the result vector. NCO
-settings, registers, counters and sticky errors are kept.
+``A + 67``. STOP while idle or stopping is ignored, and a held START stays
+held. A new run clears the window numbers and the result vector. NCO settings,
+registers, counters and sticky errors are kept.
 
 Where requests meet
 -------------------
@@ -777,7 +814,8 @@ Where requests meet
      - Playback goes first and the access waits for a free cycle. A pulse
        that reads a group being rewritten gets the old or the new group.
    * - Waveform table write and a start using it
-     - The start uses the entry as it stood 12 cycles before its first sample.
+     - See "Pulse player" for the cycles in which the old or the new entry is
+       used.
    * - A stream stall and a branch decision
      - The branch is unaffected. Results wait in staging or are dropped and
        counted.
