@@ -368,9 +368,15 @@ module etq_pulse_player
   env_word_t start_word_r;
 
   always_ff @(posedge i_clk) begin
-    macro_ctl_r  <= word_ctl;
-    data_ctl_r   <= macro_ctl_r;
-    rotate_ctl_r <= data_ctl_r;
+    if (!i_rst_n) begin
+      macro_ctl_r  <= '0;
+      data_ctl_r   <= '0;
+      rotate_ctl_r <= '0;
+    end else begin
+      macro_ctl_r  <= word_ctl;
+      data_ctl_r   <= macro_ctl_r;
+      rotate_ctl_r <= data_ctl_r;
+    end
   end
 
   // Hold an early word 0 while its bank serves the running pulse
