@@ -16,7 +16,6 @@ module etq_boxcar
     output logic                                              o_overlap
 );
 
-  localparam int LANES = 2;
   localparam int PARTS = 2;
   localparam int PART_I = 0;
   localparam int PART_Q = 1;

@@ -24,8 +24,6 @@ module etq_branch
     output logic          [      N_DRIVE-1:0]      o_collision
 );
 
-  localparam int LANES = 2;
-  localparam int TIMEOUT_W = 16;
   localparam int SPAN_W = TIMEOUT_W + 1;
 
   // Register stages ahead of the hold line (word compare, vector and arm check,

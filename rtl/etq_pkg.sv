@@ -15,6 +15,7 @@ package etq_pkg;
   localparam int QUEUE_IDX_W = 5;
   localparam int TONE_IDX_W = 4;
   localparam int RV_W = 2 * MAX_TONES;
+  localparam int LANES = 2;
 
   // Timebase
   localparam int SAMPLE_COUNT_W = 64;
@@ -86,18 +87,22 @@ package etq_pkg;
   // Register file
   localparam int AXI_ADDR_W = 20;
   localparam int AXI_DATA_W = 32;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_PROT_W = 3;
+  localparam int AXI_RESP_W = 2;
+  typedef logic [AXI_ADDR_W-1:0] etq_addr_t;
   localparam logic [31:0] BLOCK_ID = 32'h4554_5143;
   localparam logic [7:0] BLOCK_VERSION = 8'h01;
 
-  localparam logic [19:0] REG_ID = 20'h0_0000;
-  localparam logic [19:0] REG_BUILD = 20'h0_0004;
-  localparam logic [19:0] REG_CTRL = 20'h0_0008;
-  localparam logic [19:0] REG_STATUS = 20'h0_000C;
-  localparam logic [19:0] REG_ERROR = 20'h0_0010;
-  localparam logic [19:0] REG_IRQ_ENABLE = 20'h0_0014;
-  localparam logic [19:0] REG_TIME_LO = 20'h0_0018;
-  localparam logic [19:0] REG_TIME_HI = 20'h0_001C;
-  localparam logic [19:0] REG_COUNT_BASE = 20'h0_0020;
+  localparam etq_addr_t REG_ID = 20'h0_0000;
+  localparam etq_addr_t REG_BUILD = 20'h0_0004;
+  localparam etq_addr_t REG_CTRL = 20'h0_0008;
+  localparam etq_addr_t REG_STATUS = 20'h0_000C;
+  localparam etq_addr_t REG_ERROR = 20'h0_0010;
+  localparam etq_addr_t REG_IRQ_ENABLE = 20'h0_0014;
+  localparam etq_addr_t REG_TIME_LO = 20'h0_0018;
+  localparam etq_addr_t REG_TIME_HI = 20'h0_001C;
+  localparam etq_addr_t REG_COUNT_BASE = 20'h0_0020;
   localparam int COUNT_LATE = 0;
   localparam int COUNT_TIMEOUT = 1;
   localparam int COUNT_DROP = 2;
@@ -108,44 +113,51 @@ package etq_pkg;
   localparam int COUNT_DAC_STALL = 7;
   localparam int COUNTERS = 8;
 
-  localparam logic [19:0] REG_DISC_BASE = 20'h0_1000;
-  localparam logic [19:0] DISC_STRIDE = 20'h0_0020;
-  localparam logic [19:0] DISC_SHIFT = 20'h0_0000;
-  localparam logic [19:0] DISC_COEF_A = 20'h0_0004;
-  localparam logic [19:0] DISC_COEF_B = 20'h0_0008;
-  localparam logic [19:0] DISC_THR0_LO = 20'h0_000C;
-  localparam logic [19:0] DISC_THR0_HI = 20'h0_0010;
-  localparam logic [19:0] DISC_THR1_LO = 20'h0_0014;
-  localparam logic [19:0] DISC_THR1_HI = 20'h0_0018;
-  localparam logic [19:0] DISC_COMMIT = 20'h0_001C;
+  localparam etq_addr_t REG_DISC_BASE = 20'h0_1000;
+  localparam etq_addr_t DISC_STRIDE = 20'h0_0020;
+  localparam etq_addr_t DISC_SHIFT = 20'h0_0000;
+  localparam etq_addr_t DISC_COEF_A = 20'h0_0004;
+  localparam etq_addr_t DISC_COEF_B = 20'h0_0008;
+  localparam etq_addr_t DISC_THR0_LO = 20'h0_000C;
+  localparam etq_addr_t DISC_THR0_HI = 20'h0_0010;
+  localparam etq_addr_t DISC_THR1_LO = 20'h0_0014;
+  localparam etq_addr_t DISC_THR1_HI = 20'h0_0018;
+  localparam etq_addr_t DISC_COMMIT = 20'h0_001C;
 
-  localparam logic [19:0] REG_TBL_SHADOW = 20'h0_2000;
-  localparam logic [19:0] TBL_MASK = 20'h0_0000;
-  localparam logic [19:0] TBL_VALUE = 20'h0_0004;
-  localparam logic [19:0] TBL_ACT_ENABLE = 20'h0_0008;
-  localparam logic [19:0] TBL_ACT_WAVE_LO = 20'h0_000C;
-  localparam logic [19:0] TBL_ACT_WAVE_HI = 20'h0_0010;
-  localparam logic [19:0] TBL_ENABLE = 20'h0_0014;
-  localparam logic [19:0] REG_TBL_COMMIT = 20'h0_2018;
-  localparam logic [19:0] REG_TBL_LIVE = 20'h0_2800;
-  localparam logic [19:0] TBL_STRIDE = 20'h0_0020;
+  localparam etq_addr_t REG_TBL_SHADOW = 20'h0_2000;
+  localparam etq_addr_t TBL_MASK = 20'h0_0000;
+  localparam etq_addr_t TBL_VALUE = 20'h0_0004;
+  localparam etq_addr_t TBL_ACT_ENABLE = 20'h0_0008;
+  localparam etq_addr_t TBL_ACT_WAVE_LO = 20'h0_000C;
+  localparam etq_addr_t TBL_ACT_WAVE_HI = 20'h0_0010;
+  localparam etq_addr_t TBL_ENABLE = 20'h0_0014;
+  localparam etq_addr_t REG_TBL_COMMIT = 20'h0_2018;
+  localparam etq_addr_t REG_TBL_LIVE = 20'h0_2800;
+  localparam etq_addr_t TBL_STRIDE = 20'h0_0020;
 
-  localparam logic [19:0] REG_QUEUE_BASE = 20'h0_4000;
-  localparam logic [19:0] QUEUE_STRIDE = 20'h0_0020;
-  localparam logic [19:0] QUEUE_PUSH0 = 20'h0_0000;
-  localparam logic [19:0] QUEUE_PUSH3 = 20'h0_000C;
-  localparam logic [19:0] QUEUE_LEVEL = 20'h0_0010;
-  localparam logic [19:0] QUEUE_CLEAR = 20'h0_0014;
+  localparam etq_addr_t REG_QUEUE_BASE = 20'h0_4000;
+  localparam etq_addr_t QUEUE_STRIDE = 20'h0_0020;
+  localparam etq_addr_t QUEUE_PUSH0 = 20'h0_0000;
+  localparam etq_addr_t QUEUE_PUSH3 = 20'h0_000C;
+  localparam etq_addr_t QUEUE_LEVEL = 20'h0_0010;
+  localparam etq_addr_t QUEUE_CLEAR = 20'h0_0014;
   localparam int DRIVE_QUEUE_FIRST = 16;
 
-  localparam logic [19:0] REG_WAVE_BASE = 20'h0_6000;
-  localparam logic [19:0] WAVE_STRIDE = 20'h0_0040;
+  localparam etq_addr_t REG_WAVE_BASE = 20'h0_6000;
+  localparam etq_addr_t WAVE_STRIDE = 20'h0_0040;
 
-  localparam logic [19:0] REG_ENV_BASE = 20'h8_0000;
-  localparam logic [19:0] ENV_STRIDE = 20'h0_4000;
+  localparam etq_addr_t REG_ENV_BASE = 20'h8_0000;
+  localparam etq_addr_t ENV_STRIDE = 20'h0_4000;
+
+  // Instruction fields
+  localparam int ARG_W = 32;
+  localparam int OPCODE_W = 8;
+  localparam int TIMEOUT_W = 16;
+  localparam int WAVE_START_W = 8;
+  localparam int WAVE_LEN_W = 12;
 
   // Opcodes
-  typedef enum logic [7:0] {
+  typedef enum logic [OPCODE_W-1:0] {
     OP_PLAY        = 8'h01,
     OP_WINDOW      = 8'h02,
     OP_SET_FREQ    = 8'h03,
@@ -155,20 +167,20 @@ package etq_pkg;
 
   // Instruction as pushed, push word 0 in bits 31:0
   typedef struct packed {
-    logic [31:0] arg;
-    logic [15:0] tone_mask;
-    logic [7:0]  skip;
-    logic [7:0]  opcode;
-    logic [63:0] sample;
+    logic [ARG_W-1:0]                  arg;
+    logic [MAX_TONES-1:0]              tone_mask;
+    logic [SKIP_W-1:0]                 skip;
+    logic [OPCODE_W-1:0]               opcode;
+    logic [SAMPLE_COUNT_W-1:0] sample;
   } etq_instr_t;
 
   // WAIT_BRANCH argument word
   typedef struct packed {
-    logic [15:0] timeout;
-    logic [1:0]  reserved_hi;
-    logic [5:0]  last;
-    logic [1:0]  reserved_lo;
-    logic [5:0]  first;
+    logic [TIMEOUT_W-1:0]   timeout;
+    logic [1:0]             reserved_hi;
+    logic [ENTRY_IDX_W-1:0] last;
+    logic [1:0]             reserved_lo;
+    logic [ENTRY_IDX_W-1:0] first;
   } etq_wait_arg_t;
 
   // Command for one word, reaching its unit CMD_LEAD cycles ahead
@@ -176,17 +188,17 @@ package etq_pkg;
     logic                valid;
     logic [TAG_W-1:0]    word;
     logic [OFFSET_W-1:0] offset;
-    logic [31:0]         arg;
+    logic [ARG_W-1:0]    arg;
   } etq_cmd_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic [TAG_W-1:0]     word;
-    logic [OFFSET_W-1:0]  offset;
-    logic [MAX_TONES-1:0] tone_mask;
-    logic [5:0]           first;
-    logic [5:0]           last;
-    logic [15:0]          timeout;
+    logic                   valid;
+    logic [TAG_W-1:0]       word;
+    logic [OFFSET_W-1:0]    offset;
+    logic [MAX_TONES-1:0]   tone_mask;
+    logic [ENTRY_IDX_W-1:0] first;
+    logic [ENTRY_IDX_W-1:0] last;
+    logic [TIMEOUT_W-1:0]   timeout;
   } etq_wait_cmd_t;
 
   typedef struct packed {
@@ -217,16 +229,18 @@ package etq_pkg;
   } etq_result_t;
 
   // Record slot on the result stream
+  localparam int RECORD_W = 128;
+  localparam int RECORD_KEEP_W = RECORD_W / 8;
   typedef struct packed {
-    logic [7:0]              reserved;
-    logic                    aborted;
-    logic                    truncated;
-    logic                    leak;
-    logic                    state;
-    logic [TONE_IDX_W-1:0]   tone;
-    logic [SEQ_W-1:0]        seq;
-    logic signed [ACC_W-1:0] q;
-    logic signed [ACC_W-1:0] i;
+    logic [RECORD_W-ACC_W*2-SEQ_W-TONE_IDX_W-5:0] reserved;
+    logic                                         aborted;
+    logic                                         truncated;
+    logic                                         leak;
+    logic                                         state;
+    logic [TONE_IDX_W-1:0]                        tone;
+    logic [SEQ_W-1:0]                             seq;
+    logic signed [ACC_W-1:0]                      q;
+    logic signed [ACC_W-1:0]                      i;
   } etq_record_t;
 
   typedef struct packed {
@@ -239,16 +253,16 @@ package etq_pkg;
 
   // Result vector bit 16+t is the leakage flag of tone t, bit t its state
   typedef struct packed {
-    logic                                   enable;
-    logic [RV_W-1:0]                        mask;
-    logic [RV_W-1:0]                        value;
-    logic [MAX_DRIVE-1:0]                   act_enable;
-    logic [MAX_DRIVE-1:0][WAVE_IDX_W-1:0]   act_wave;
+    logic                                 enable;
+    logic [RV_W-1:0]                      mask;
+    logic [RV_W-1:0]                      value;
+    logic [MAX_DRIVE-1:0]                 act_enable;
+    logic [MAX_DRIVE-1:0][WAVE_IDX_W-1:0] act_wave;
   } etq_entry_t;
 
   typedef struct packed {
-    logic [11:0] len_m1;
-    logic [7:0]  start;
+    logic [WAVE_LEN_W-1:0]   len_m1;
+    logic [WAVE_START_W-1:0] start;
   } etq_wave_t;
 
   typedef struct packed {
@@ -260,7 +274,7 @@ package etq_pkg;
 
   // Signed modular distance between two word tags
   function automatic logic signed [TAG_W-1:0] tag_diff(input logic [TAG_W-1:0] a,
-                                                      input logic [TAG_W-1:0] b);
+                                                       input logic [TAG_W-1:0] b);
     return signed'(a - b);
   endfunction
 

@@ -23,7 +23,6 @@ module etq_readout_line
     output logic          [       TONES-1:0]      o_overlap
 );
 
-  localparam int LANES = 2;
 
   logic adc_ready_r;
   logic adc_gap_r;

@@ -106,9 +106,7 @@ module etq_regs
   localparam int PUSH_STAGED = 3;
   localparam int WAVE_ACT_HALF = MAX_DRIVE / 2;
   localparam int THR_HI_W = THR_W - AXI_DATA_W;
-  localparam int WAVE_START_W = 8;
   localparam int WAVE_LEN_LSB = 16;
-  localparam int WAVE_LEN_W = 12;
   localparam logic [AXI_DATA_W-1:0] BUILD_VALUE = {
     BLOCK_VERSION, 8'(N_DRIVE), 8'(TONES_PER_LINE), 8'(N_LINES)
   };

@@ -15,7 +15,6 @@ module etq_result_stream
     output logic        [  2*N_TONES-1:0]      o_drop
 );
 
-  localparam int RECORD_W = $bits(etq_record_t);
   localparam int KEEP_W = RECORD_W / 8;
   localparam int STAGE_DEPTH = 4;
   localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);

@@ -47,7 +47,6 @@ module etq_seq_queue
 
   // Pending targets span at most nine consecutive words, so four low bits identify one
   localparam int TAG_BITS = 4;
-  localparam int ARG_W = 32;
 
   // Command kinds
   localparam int KINDS = 5;
