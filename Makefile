@@ -1,12 +1,13 @@
 # Etamine-QCS make targets
 
 include tools/flow.mk
+include tools/synth.mk
 
 PYTHON ?= python3
 BUILDS := large small
 BUILD_DIR := build
 
-.PHONY: all lint test elab clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%)
+.PHONY: all lint test elab synth clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) $(BUILDS:%=synth-%)
 
 all: lint test elab
 
@@ -28,5 +29,15 @@ $(BUILDS:%=elab-%): elab-%:
 	cd rtl && $(ELAB_CMD) -f etq_$*.f > ../$(BUILD_DIR)/elab/$*.log 2>&1 || { cat ../$(BUILD_DIR)/elab/$*.log; exit 1; }
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
 
+synth: $(BUILDS:%=synth-%)
+
+$(BUILDS:%=synth-%): synth-%:
+	$(SYNTH_CMD) $* rtl/etq_$*.f $(BUILD_DIR)/synth/$*
+
 clean:
 	rm -rf $(BUILD_DIR)
+
+.PHONY: mutants
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $$(nproc)
