@@ -606,10 +606,10 @@ Global registers
      - each channel and running cycle with DAC ``tready`` low
 
 Events in one cycle add up, so two queues late in one cycle add two. Counters
-and ERROR take an event one cycle after the event. A write that clears a
-counter or an ERROR bit in cycle ``A`` therefore loses the events of cycle
-``A - 1`` and keeps those from cycle ``A`` on. ``o_irq`` is high, one cycle
-behind ERROR, while ``ERROR & IRQ_ENABLE`` is not zero.
+and ERROR take an event within four cycles of it. A write that clears a counter
+or an ERROR bit in cycle ``A`` keeps every event from cycle ``A`` on, and may
+or may not keep those of cycles ``A - 4`` to ``A - 1``. ``o_irq`` is high, one
+cycle behind ERROR, while ``ERROR & IRQ_ENABLE`` is not zero.
 
 Discriminator settings
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -724,8 +724,8 @@ push staging, so pushes to different queues may interleave.
 
 A PUSH3 to a full queue is dropped, answered with SLVERR, and sets QUEUE_FULL.
 The push staging keeps its words after a PUSH3, so you can repeat a refused
-PUSH3 alone. Reset, CLEAR and STOP set the staging to zero, and a PUSH3 commits
-whatever the staging holds.
+PUSH3 alone. Reset, CLEAR and a STOP that ends a run set the staging to zero,
+and a PUSH3 commits whatever the staging holds.
 
 Waveform tables
 ^^^^^^^^^^^^^^^
