@@ -411,8 +411,8 @@ Arms satisfied at the same word resolve in parallel on the same vector. When
 two or more taken arms start the same channel on the same word, the
 lower-numbered arm wins and the channel counts one collision for that word
 (sticky COLLISION and counter). A feedback start and a PLAY from the channel's own queue on the same
-word meet in the player: the feedback start wins, and the PLAY is dropped and
-counted as a collision.
+word meet in the player: the feedback start wins and the PLAY is dropped. A
+channel counts one collision for a word, whatever was dropped on it.
 
 Table entries
 ^^^^^^^^^^^^^

@@ -186,7 +186,8 @@ async def feedback_latency(dut):
 @cocotb.test()
 async def feedback_collisions_and_timeout(dut):
     """Two arms satisfied by one window start channel 1 on one word, and a PLAY there
-    too: the lower arm wins and the rest count as collisions. A third arm times out."""
+    too: the lower arm wins and the channel counts one collision for that word. A third arm
+    times out."""
     rng = np.random.default_rng(41)
     adc = AdcStimulus(BUILD.n_lines, {BUILD.line_of(TONE): readout_signal(rng, 400)})
     env = TopEnv(dut, BUILD, adc)
@@ -216,7 +217,7 @@ async def feedback_collisions_and_timeout(dut):
         arms = {arm.channel: arm for arm in prediction.arms}
         assert arms[0].taken and arms[2].taken and arms[3].timed_out
         assert len(prediction.dropped_starts) == 2
-        assert prediction.counters[rm.COUNT_COLLISION] == (2, 2)
+        assert prediction.counters[rm.COUNT_COLLISION] == (1, 1)
         for run, start in prediction.dropped_starts:
             env.log.info(f"dropped start: channel {start.channel} {start.source} at sample {start.sample}")
         for start in prediction.players[(0, 1)].starts + prediction.players[(0, 3)].starts:
