@@ -21,8 +21,14 @@ export PYGPI_PYTHON_BIN
 GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 export GPI_USERS
 
+# ETQ_RANDOM_INIT asks for a random two-state start of every flop of the top
+random_init=()
+if [ -n "${ETQ_RANDOM_INIT:-}" ]; then
+  random_init=(--two-state=random:"$ETQ_RANDOM_INIT" --two-state-module "$top")
+fi
+
 rm -f "$COCOTB_RESULTS_FILE"
 echo "sim_cocotb: $top with $modules in $build"
 cd "$build"
-poppy sim "$@" --top "$top" --timescale 1ns/1ps \
+poppy sim "$@" ${random_init[@]+"${random_init[@]}"} --top "$top" --timescale 1ns/1ps \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)"
