@@ -127,8 +127,9 @@ class BranchModel:
         cycle = run.cycle_of_word(arm.satisfied_word)
         winner = None
         for index in range(arm.first, arm.last + 1):
-            options = self.regs.table[index].candidates(cycle - rm.TABLE_COMMIT_WORDS,
-                                                        cycle + rm.TABLE_COMMIT_WORDS - 1)
+            # A commit accepted by the cycle of the satisfying word is seen, and one
+            # accepted within the following 31 cycles may be
+            options = self.regs.table[index].candidates(cycle, cycle + rm.TABLE_COMMIT_WORDS - 1)
             matches = []
             for entry in options:
                 if not entry.enable:

@@ -68,11 +68,9 @@ class ChannelPlayer:
         limit = self.words * 8
         for index, start in enumerate(starts):
             cycle = run.cycle_of_word(start.word)
-            options = regs.waves[(channel, start.wave)].candidates(cycle - rm.WAVE_WRITE_LEAD,
-                                                                   cycle - rm.WAVE_READ_LEAD)
-            if len(set(options)) > 1:
-                raise ModelAmbiguity(f"channel {channel}: waveform {start.wave} written within"
-                                     f" {rm.WAVE_WRITE_LEAD} cycles of a start at sample {start.sample}")
+            # A write accepted in cycle c is used from first words in cycle c + 13 on
+            options = regs.waves[(channel, start.wave)].candidates(cycle - rm.WAVE_WRITE_USED,
+                                                                   cycle - rm.WAVE_WRITE_USED)
             start.wave_start, start.length = options[0]
             end = start.sample + start.length
             if index + 1 < len(starts):

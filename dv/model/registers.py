@@ -11,6 +11,27 @@ class ModelAmbiguity(Exception):
     """The specification leaves an outcome open that the model does not carry."""
 
 
+# Bits that the read-write registers hold
+DISC_FIELDS = {
+    rm.DISC_SHIFT: 0x1F,
+    rm.DISC_COEF_A: 0x3FFFF,
+    rm.DISC_COEF_B: 0x3FFFF,
+    rm.DISC_THR0_LO: 0xFFFFFFFF,
+    rm.DISC_THR0_HI: 0xFFFF,
+    rm.DISC_THR1_LO: 0xFFFFFFFF,
+    rm.DISC_THR1_HI: 0xFFFF,
+}
+TBL_FIELDS = {
+    rm.TBL_MASK: 0xFFFFFFFF,
+    rm.TBL_VALUE: 0xFFFFFFFF,
+    rm.TBL_ACT_ENABLE: 0xFFFF,
+    rm.TBL_ACT_WAVE_LO: 0xFFFFFFFF,
+    rm.TBL_ACT_WAVE_HI: 0xFFFFFFFF,
+    rm.TBL_ENABLE: 0x1,
+}
+WAVE_FIELDS = 0x0FFF00FF
+
+
 @dataclass(frozen=True)
 class DiscSettings:
     shift: int = 0
@@ -92,7 +113,8 @@ class Registers:
         self.timebase = Timebase()
         self.writes = []
         self.queue_events = {q: [] for q in build.queues}
-        self.push_staging = {q: [None] * 4 for q in build.queues}
+        self.push_staging = {q: [0] * 4 for q in build.queues}
+        self.rw = {}
         self.disc_shadow = {t: {o: 0 for o in range(0, 0x1C, 4)} for t in range(build.n_tones)}
         self.disc_live = {t: Timeline(DiscSettings()) for t in range(build.n_tones)}
         self.tbl_shadow = {o: 0 for o in range(0, 0x18, 4)}
@@ -130,6 +152,7 @@ class Registers:
                 self.disc_live[tone].set(cycle, DiscSettings.from_shadow(self.disc_shadow[tone]))
                 return f"DISC_COMMIT[{tone}]"
             self.disc_shadow[tone][offset] = data
+            self._keep(cycle, addr, data & DISC_FIELDS[offset])
             return f"DISC[{tone}]+{offset:#x}"
         if rm.REG_TBL_SHADOW <= addr <= rm.REG_TBL_COMMIT:
             offset = addr - rm.REG_TBL_SHADOW
@@ -138,6 +161,7 @@ class Registers:
                 self.table[index].set(cycle, Entry.from_shadow(self.tbl_shadow))
                 return f"TBL_COMMIT[{index}]"
             self.tbl_shadow[offset] = data
+            self._keep(cycle, addr, data & TBL_FIELDS[offset])
             return f"TBL+{offset:#x}"
         if rm.REG_TBL_LIVE <= addr < rm.REG_TBL_LIVE + rm.TBL_STRIDE * rm.TABLE_ENTRIES:
             return "read-only" if (addr - rm.REG_TBL_LIVE) % rm.TBL_STRIDE <= 0x14 else None
@@ -146,20 +170,17 @@ class Registers:
             if queue not in self.queue_events or offset > rm.QUEUE_CLEAR:
                 return None
             if offset <= rm.QUEUE_PUSH3:
+                # The staging keeps its words after PUSH3, so a refused PUSH3 can be repeated alone
                 staging = self.push_staging[queue]
                 staging[offset // 4] = data
                 if offset == rm.QUEUE_PUSH3:
-                    if None in staging:
-                        raise ModelAmbiguity(f"cycle {cycle}: PUSH3 to queue {queue} follows a discarded"
-                                             " partial push")
                     instr = rm.Instruction.from_words(staging)
-                    self.push_staging[queue] = [None] * 4
                     self.queue_events[queue].append(("push", cycle, instr, item))
                     return f"PUSH[{queue}] {instr.describe()}"
                 return f"PUSH{offset // 4}[{queue}]"
             if offset == rm.QUEUE_CLEAR:
                 if data & 1:
-                    self.push_staging[queue] = [None] * 4
+                    self.push_staging[queue] = [0] * 4
                     self.queue_events[queue].append(("clear", cycle, None, item))
                 return f"CLEAR[{queue}]"
             return "read-only"
@@ -168,6 +189,7 @@ class Registers:
             if channel >= build.n_drive:
                 return None
             self.waves[(channel, offset // 4)].set(cycle, (data & 0xFF, ((data >> 16) & 0xFFF) + 1))
+            self._keep(cycle, addr, data & WAVE_FIELDS)
             return f"WAVE[{channel}][{offset // 4}]"
         if rm.REG_ENV_BASE <= addr < rm.REG_ENV_BASE + rm.ENV_STRIDE * rm.MAX_DRIVE:
             channel, offset = divmod(addr - rm.REG_ENV_BASE, rm.ENV_STRIDE)
@@ -188,6 +210,7 @@ class Registers:
             return "ERROR"
         if addr == rm.REG_IRQ_ENABLE:
             self.irq_enable.set(cycle, data & 0x1FF)
+            self._keep(cycle, addr, data & 0x1FF)
             return "IRQ_ENABLE"
         if addr >= rm.REG_COUNT_BASE:
             self.count_clears.append((cycle, (addr - rm.REG_COUNT_BASE) // 4))
@@ -197,12 +220,14 @@ class Registers:
         return None
 
     def _stop_flush(self, cycle):
-        # The flush discards push staging written up to the STOP
-        run = self.timebase.run_at(cycle + 1)
+        # A STOP that acts sets every push staging to zero
+        run = self.timebase.run_at(cycle)
         if run is not None and run.stop_accept == cycle:
             for queue in self.push_staging:
-                if any(word is not None for word in self.push_staging[queue]):
-                    self.push_staging[queue] = [None] * 4
+                self.push_staging[queue] = [0] * 4
+
+    def _keep(self, cycle, addr, value):
+        self.rw.setdefault(addr, Timeline(0)).set(cycle, value)
 
     def _envelope(self, cycle, channel, index, data):
         group, position = divmod(index, 8)

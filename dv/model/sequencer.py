@@ -58,6 +58,7 @@ class QueueModel:
         self.refused = []
         self.late_unsure = 0
         self.illegal_unsure = 0
+        self.levels = [(-1, 0)]
         self.notes = []
         self._run()
 
@@ -72,6 +73,14 @@ class QueueModel:
 
     def commands(self):
         return [issue for issue in self.issues if issue.applies()]
+
+    def level(self, cycle):
+        """LEVEL as held in this cycle."""
+        value = 0
+        for when, level in self.levels:
+            if when < cycle:
+                value = level
+        return value
 
     # Step the issue process
     def _run(self):
@@ -93,19 +102,12 @@ class QueueModel:
         cycle = event_cycles[0] if event_cycles else self.horizon + 1
 
         while cycle <= self.horizon:
-            run = timebase.run_at(cycle)
-            word_now = 0 if run is None else cycle - run.w0
-            state = timebase.state(cycle)
+            word_now = timebase.running_word(cycle)
+            level_before = len(fifo)
 
-            # Flush every queue in the stop cycle
+            # Flush every queue at the end of the stop cycle, which issues nothing
             if cycle in flushes:
                 stop_run = flushes[cycle]
-                head = self._head_ready(fifo, cycle, word_now, pending, waiting)
-                if head is not None:
-                    if head.instr.opcode not in self.legal:
-                        self.illegal_unsure += 1
-                    elif head.instr.word < word_now + rm.LEAD:
-                        self.late_unsure += 1
                 kept = deque()
                 for push_cycle, instr in fifo:
                     if push_cycle <= stop_run.stop_accept:
@@ -146,14 +148,22 @@ class QueueModel:
                     skip_left -= 1
                     self.discards.append(Discard(self.queue, cycle, push_cycle, instr, "skip"))
                 elif len(fifo) >= rm.QUEUE_DEPTH:
+                    if self._head_ready(fifo, cycle, word_now, pending, waiting) is not None:
+                        raise ModelAmbiguity(f"queue {self.queue}: push to a full queue in cycle {cycle}"
+                                             " meets an issue")
                     write.resp = rm.RESP_SLVERR
                     self.refused.append((push_cycle, instr))
                 else:
+                    self._prune(pending, cycle)
+                    if len(fifo) + len(pending) >= rm.QUEUE_DEPTH:
+                        raise ModelAmbiguity(f"queue {self.queue}: push in cycle {cycle} finds {len(fifo)}"
+                                             f" instructions waiting and {len(pending)} pending; whether"
+                                             " pending ones fill the queue is not specified")
                     fifo.append((push_cycle, instr))
 
             # Issue the head
             issued = False
-            if state != "stopping" and waiting is None:
+            if cycle not in flushes and waiting is None:
                 head = self._head_ready(fifo, cycle, word_now, pending, waiting)
                 if head is not None:
                     push_cycle, instr = fifo.popleft()
@@ -166,15 +176,23 @@ class QueueModel:
                         if instr.opcode == rm.OP_WAIT_BRANCH:
                             waiting = self._arm(issue)
 
+            # Record LEVEL, which shows a change from the next cycle on
+            if len(fifo) != level_before:
+                self.levels.append((cycle, len(fifo)))
+
             # Jump over quiet stretches
             cycle = self._next_cycle(cycle, issued, fifo, waiting, pending, event_cycles)
 
     def _released(self, issue, cycle):
         # An issued instruction counts against the limit of nine until the cycle in
-        # which it reaches its unit, CMD_LEAD words ahead of its word.
-        run = self.timebase.run_at(cycle)
-        return (run is not None and issue.run is run
+        # which it reaches its unit, CMD_LEAD words ahead of its word. Nothing is
+        # delivered while idle or draining.
+        run = issue.run
+        return (run is not None and run.running(cycle)
                 and issue.word - rm.CMD_LEAD <= cycle - run.w0)
+
+    def _prune(self, pending, cycle):
+        pending[:] = [issue for issue in pending if not self._released(issue, cycle)]
 
     def _head_ready(self, fifo, cycle, word_now, pending, waiting):
         if not fifo or waiting is not None:
@@ -184,7 +202,7 @@ class QueueModel:
             return None
         if instr.word > word_now + rm.LEAD + rm.AHEAD:
             return None
-        pending[:] = [issue for issue in pending if not self._released(issue, cycle)]
+        self._prune(pending, cycle)
         if len(pending) >= rm.PENDING_LIMIT:
             return None
         return _Head(push_cycle, instr)
@@ -222,12 +240,11 @@ class QueueModel:
         push_cycle, instr = fifo[0]
         target = max(following, push_cycle + rm.PUSH_TO_ISSUE)
         run = self.timebase.run_at(following)
-        if run is None:
-            if instr.word > rm.LEAD + rm.AHEAD:
+        if run is None or not run.running(following):
+            # Nothing is delivered while idle or draining, so a full pending list waits for the run
+            if instr.word > rm.LEAD + rm.AHEAD or len(pending) >= rm.PENDING_LIMIT:
                 start = self.timebase.next_run_start(cycle)
                 target = max(target, start if start is not None else self.horizon + 1)
-        elif run.stopping(following):
-            target = max(target, run.drain_end + 1)
         else:
             target = max(target, run.w0 + instr.word - rm.LEAD - rm.AHEAD)
             if run.stop_cycle is not None and target > run.stop_cycle:

@@ -214,8 +214,9 @@ def test_empty_mask_and_collisions():
     assert [(s.sample, s.source, s.owner.queue) for s in starts] == [(8 * 72, "feedback", DRIVE0),
                                                                      (8 * 73 + 3, "play", DRIVE0 + 1)]
     assert starts[0].end == 8 * 73 + 3
+    # Both dropped starts are on channel 1 and word 72, which counts once
     assert len(p.dropped_starts) == 2
-    assert p.counters[rm.COUNT_COLLISION] == (2, 2)
+    assert p.counters[rm.COUNT_COLLISION] == (1, 1)
 
 
 def test_stop_then_held_start():
@@ -243,13 +244,16 @@ def test_stop_flushes_and_keeps_later_pushes():
     s.push_drive(0, rm.play(8 * 20, 0))
     s.wait(100)
     s.start()
-    p, _ = predict(s)
+    p, writes = predict(s)
     assert [d.reason for d in p.queues[DRIVE0].discards] == ["stop"]
+    # The push lands in the drain and issues there, for the next run
     (issue,) = issues(p, DRIVE0)
-    assert issue.run is p.runs[1] and issue.cycle > p.runs[0].drain_end
+    push_cycle = writes[-2][0]
+    assert p.runs[0].stopping(push_cycle + 4)
+    assert issue.run is p.runs[1] and issue.cycle == push_cycle + 4 and not issue.late
 
 
-def test_table_commit_near_evaluation_is_refused():
+def test_table_commit_near_evaluation():
     s = Script(rm.LARGE)
     envelope(s, 1)
     s.waveform(1, 1, 1, 30)
@@ -265,16 +269,24 @@ def test_table_commit_near_evaluation_is_refused():
     n = np.arange(8 * 2000)
     adc = AdcStimulus(2, {0: np.full(len(n), 20000)})
 
-    # Committed 40 words before the satisfying close word: the new entry for sure
-    early = [(w0 + 30 + k, a, d) for k, (_, a, d) in enumerate(change.timed(spacing=1))]
-    p = BlockModel(rm.LARGE, writes + early, adc, 3000).predict()
-    (arm,) = p.arms
-    assert arm.taken and arm.starts == []
+    def commit_at(cycle):
+        return [(cycle - 6 + k, a, d) for k, (_, a, d) in enumerate(change.timed(spacing=1))]
 
-    # Committed in the satisfying word: either entry may be seen
-    near = [(w0 + 63 + k, a, d) for k, (_, a, d) in enumerate(change.timed(spacing=1))]
-    with pytest.raises(ModelAmbiguity):
-        BlockModel(rm.LARGE, writes + near, adc, 3000).predict()
+    # The window closes in word 70. A commit accepted by that word's cycle is seen.
+    for cycle in (w0 + 30, w0 + 70):
+        p = BlockModel(rm.LARGE, writes + commit_at(cycle), adc, 3000).predict()
+        (arm,) = p.arms
+        assert arm.satisfied_word == 70 and arm.taken and arm.starts == []
+
+    # Within the next 31 cycles either entry may be seen
+    for cycle in (w0 + 71, w0 + 101):
+        with pytest.raises(ModelAmbiguity):
+            BlockModel(rm.LARGE, writes + commit_at(cycle), adc, 3000).predict()
+
+    # From 32 cycles on the old entry is seen
+    p = BlockModel(rm.LARGE, writes + commit_at(w0 + 102), adc, 3000).predict()
+    (arm,) = p.arms
+    assert arm.taken and arm.starts == [(1, 1, 102)]
 
 
 def test_small_build_ignores_absent_tones():
@@ -326,11 +338,12 @@ def test_adc_gaps_read_as_zero_and_count():
     p = BlockModel(rm.LARGE, writes, AdcStimulus(2, {0: x}, {0: valid}), 1000).predict()
     (record,) = p.records[0]
     assert record.i == pytest.approx(8 * 1000 * 32767)
-    # Word 110 falls in the drain, which may or may not count
-    assert p.counters[rm.COUNT_ADC_GAP] == (2, 3)
+    # Word 110 falls in the drain, which does not count
+    assert p.runs[0].stop_word < 110
+    assert p.counters[rm.COUNT_ADC_GAP] == (2, 2)
 
 
-def test_waveform_write_near_start_is_refused():
+def test_waveform_write_near_start():
     s = Script(rm.LARGE)
     envelope(s, 0)
     s.waveform(0, 0, 0, 8)
@@ -338,12 +351,12 @@ def test_waveform_write_near_start_is_refused():
     s.start()
     writes = s.timed()
     w0 = writes[-1][0] + 2
-    late = (w0 + 40 - 14, rm.wave_addr(0, 0), rm.wave_word(1, 8))
-    early = (w0 + 40 - 16, rm.wave_addr(0, 0), rm.wave_word(1, 8))
-    p = BlockModel(rm.LARGE, writes + [early], AdcStimulus(2), 1000).predict()
+    used = (w0 + 40 - 13, rm.wave_addr(0, 0), rm.wave_word(1, 8))
+    unused = (w0 + 40 - 12, rm.wave_addr(0, 0), rm.wave_word(1, 8))
+    p = BlockModel(rm.LARGE, writes + [used], AdcStimulus(2), 1000).predict()
     assert p.players[(0, 0)].starts[0].wave_start == 1
-    with pytest.raises(ModelAmbiguity):
-        BlockModel(rm.LARGE, writes + [late], AdcStimulus(2), 1000).predict()
+    p = BlockModel(rm.LARGE, writes + [unused], AdcStimulus(2), 1000).predict()
+    assert p.players[(0, 0)].starts[0].wave_start == 0
 
 
 def test_stop_cancels_arm_and_drops_later_commands():
@@ -373,3 +386,198 @@ def test_late_continuation_takes_retargeted_word():
     got = issues(p, DRIVE0)[1:]
     assert [i.late for i in got] == [False, True]
     assert got[1].sample == 8 * (70 + 21 + 16) + 4
+
+
+def test_issue_in_drain_for_the_held_run():
+    s = Script(rm.LARGE)
+    envelope(s, 0)
+    s.waveform(0, 0, 0, 4)
+    s.start()
+    s.wait(100)
+    s.stop()
+    s.start()
+    for word in range(16, 19):
+        s.push_drive(0, rm.play(8 * word, 0))
+    p, writes = predict(s)
+    first, second = p.runs
+    assert second.held and second.w0 == first.stop_accept + 67
+    got = issues(p, DRIVE0)
+    assert [i.cycle for i in got] == [w[0] + 4 for w in writes[-9::4]]
+    assert all(first.stopping(i.cycle) and i.run is second and not i.late for i in got)
+    assert [start.sample for start in p.players[(1, 0)].starts] == [8 * w for w in range(16, 19)]
+
+
+def test_late_in_idle_takes_word_sixteen():
+    s = Script(rm.LARGE)
+    envelope(s, 0)
+    s.waveform(0, 0, 0, 4)
+    s.push_drive(0, rm.play(8 * 3 + 5, 0))
+    s.push_drive(0, rm.play(8 * 16 + 1, 0))
+    s.start()
+    p, _ = predict(s)
+    late, dropped = issues(p, DRIVE0)
+    assert late.late and late.sample == 8 * 16 + 5 and late.status == "command"
+    # The second PLAY for word 16 is dropped with ILLEGAL
+    assert dropped.status == "dropped" and not dropped.late
+    assert p.counters[rm.COUNT_LATE] == (1, 1) and p.counters[rm.COUNT_ILLEGAL] == (1, 1)
+
+
+def test_push_staging_kept_and_cleared():
+    s = Script(rm.LARGE)
+    instr = rm.set_phase(8 * 500 + 3, 0x1234)
+    s.push_drive(0, instr)
+    s.write(rm.queue_addr(DRIVE0, rm.QUEUE_PUSH3), instr.push_words()[3])
+    s.write(rm.queue_addr(DRIVE0, rm.QUEUE_CLEAR), 1)
+    s.write(rm.queue_addr(DRIVE0, rm.QUEUE_PUSH3), 7)
+    p, writes = predict(s)
+    events = p.regs.queue_events[DRIVE0]
+    pushed = [event[2] for event in events if event[0] == "push"]
+    assert pushed[:2] == [instr, instr]
+    assert pushed[2] == rm.Instruction(0, 0, 7)
+    assert p.queues[DRIVE0].level(writes[5][0]) == 2
+    assert p.queues[DRIVE0].level(writes[5][0] + 2) == 0
+    # The zero instruction issues four cycles after its push, as an illegal one
+    assert p.queues[DRIVE0].level(writes[6][0] + 1) == 1
+    assert p.queues[DRIVE0].level(writes[6][0] + 5) == 0
+
+
+def test_full_queue_refuses_push():
+    s = Script(rm.SMALL)
+    for k in range(rm.QUEUE_DEPTH + 1):
+        s.push_tone(1, rm.set_freq(8 * (1000 + k), k))
+    p, writes = predict(s, build=rm.SMALL, horizon=6000)
+    assert [w.resp for w in p.regs.writes].count(rm.RESP_SLVERR) == 1
+    assert p.regs.writes[-1].resp == rm.RESP_SLVERR
+    refused = writes[-1][0]
+    bit = 1 << rm.ERR_QUEUE_FULL
+    assert p.queues[1].level(refused + 1) == rm.QUEUE_DEPTH
+    assert p.error_range(refused) == (0, 0)
+    assert p.error_range(refused + 1) == (0, bit)
+    assert p.error_range(refused + 5) == (bit, bit)
+
+
+def test_clear_timing_of_counters_and_irq():
+    s = Script(rm.LARGE)
+    s.write(rm.REG_IRQ_ENABLE, 1 << rm.ERR_ILLEGAL)
+    s.push_tone(0, rm.play(8 * 20, 0))
+    s.start()
+    p, writes = predict(s)
+    (issue,) = issues(p, 0)
+    event = issue.cycle
+    # The event shows from one to five cycles after it, and o_irq a cycle later
+    assert p.counter_range(rm.COUNT_ILLEGAL, event) == (0, 0)
+    assert p.counter_range(rm.COUNT_ILLEGAL, event + 1) == (0, 1)
+    assert p.counter_range(rm.COUNT_ILLEGAL, event + 5) == (1, 1)
+    assert p.irq_range(event + 1) == (False, False)
+    assert p.irq_range(event + 2) == (False, True)
+    assert p.irq_range(event + 6) == (True, True)
+
+    # A clear accepted in the event's cycle keeps it, one four cycles later may, five cycles later loses it
+    for clear, kept in ((event, (1, 1)), (event + 1, (0, 1)), (event + 4, (0, 1)), (event + 5, (0, 0))):
+        extra = [(clear, rm.REG_COUNT_BASE + 4 * rm.COUNT_ILLEGAL, 0), (clear, rm.REG_ERROR, 0x1FF)]
+        q = BlockModel(rm.LARGE, sorted(writes + extra), AdcStimulus(2), 4000).predict()
+        assert q.counter_range(rm.COUNT_ILLEGAL, event + 10) == kept
+        assert q.error_range(event + 10) == tuple(k << rm.ERR_ILLEGAL for k in kept)
+
+
+def test_status_and_held_start():
+    s = Script(rm.LARGE)
+    s.start()
+    s.wait(50)
+    s.stop()
+    s.write(rm.REG_CTRL, rm.CTRL_STOP)
+    s.start()
+    s.start()
+    p, writes = predict(s)
+    start, stop, second_stop, held, ignored = (w[0] for w in writes)
+    first, second = p.runs
+    timebase = p.regs.timebase
+    assert first.stop_accept == stop and second.start_accept == held
+    assert timebase.status(start + 1) == 0
+    assert timebase.status(start + 2) == rm.STATUS_RUNNING
+    assert timebase.status(stop + 2) == rm.STATUS_RUNNING
+    assert timebase.status(stop + 3) == rm.STATUS_STOPPING
+    assert timebase.status(held + 1) == rm.STATUS_STOPPING | rm.STATUS_START_HELD
+    assert timebase.status(stop + 66) == rm.STATUS_STOPPING | rm.STATUS_START_HELD
+    assert timebase.status(stop + 67) == rm.STATUS_RUNNING
+    assert second.w0 == stop + 67 and len(p.runs) == 2
+
+
+def test_collisions_count_per_channel_and_word():
+    def three_arms(s):
+        s.push_drive(2, rm.wait_branch(8 * 40 + 2, 0, 5, 5, 10))
+        s.push_drive(3, rm.wait_branch(8 * 40 + 2, 0, 5, 5, 10))
+        s.push_drive(1, rm.play(8 * 72 + 3, 0))
+
+    table = [(3, 0, 0, {1: 1}), (5, 0, 0, {1: 0, 0: 0})]
+    p, _ = branch_scenario(mask_tone=None, table=table, extra=three_arms)
+    assert len(p.dropped_starts) == 4
+    # Channel 1 loses two arm starts and a PLAY on word 72, channel 0 one arm start
+    assert p.counters[rm.COUNT_COLLISION] == (2, 2)
+
+
+def test_header_matches_register_map():
+    from pathlib import Path
+
+    from .cheader import Header
+
+    h = Header.read(Path(__file__).resolve().parents[2] / "sw" / "etq_regs.h")
+    assert h.ETQ_BLOCK_ID == rm.BLOCK_ID and h.ETQ_LEAD == rm.LEAD and h.ETQ_AHEAD == rm.AHEAD
+    assert [h.ETQ_ID, h.ETQ_CTRL, h.ETQ_ERROR, h.ETQ_TIME_HI] == [rm.REG_ID, rm.REG_CTRL, rm.REG_ERROR,
+                                                                  rm.REG_TIME_HI]
+    assert h.ETQ_COUNT(rm.COUNT_ILLEGAL) == rm.REG_COUNT_BASE + 4 * rm.COUNT_ILLEGAL
+    assert h.ETQ_DISC_THR1_HI(5) == rm.disc_addr(5, rm.DISC_THR1_HI)
+    assert h.ETQ_TBL_LIVE_REG(63, h.ETQ_TBL_ENABLE_OFF) == rm.REG_TBL_LIVE + 63 * rm.TBL_STRIDE + rm.TBL_ENABLE
+    assert h.ETQ_QUEUE_LEVEL(h.ETQ_QUEUE_OF_DRIVE(3)) == rm.queue_addr(rm.DRIVE_QUEUE_FIRST + 3, rm.QUEUE_LEVEL)
+    assert h.ETQ_WAVE_VALUE(7, 100) == rm.wave_word(7, 100)
+    assert h.ETQ_ENV(2, 4095) == rm.env_addr(2, 4095) and h.ETQ_ENV_SAMPLE(-5, 9) == rm.env_word(-5, 9)
+    assert h.ETQ_TBL_ACT_WAVE_OFF(9) == rm.TBL_ACT_WAVE_HI and h.ETQ_TBL_ACT_WAVE_SHIFT(9) == 4
+    instr = rm.wait_branch(0x123456789, 0xBEEF, 3, 60, 999, skip=7)
+    words = instr.push_words()
+    assert [h.ETQ_INSTR_SAMPLE_LO(instr.sample), h.ETQ_INSTR_SAMPLE_HI(instr.sample),
+            h.ETQ_INSTR_CONTROL(instr.opcode, instr.skip, instr.tone_mask),
+            h.ETQ_ARG_WAIT(3, 60, 999)] == words
+    assert [h.value(f"ETQ_ERR_{name}_BIT") for name in rm.ERR_NAMES] == list(range(9))
+    assert [h.value(f"ETQ_COUNT_{name}") for name in rm.COUNT_NAMES] == list(range(8))
+
+
+def test_read_values():
+    from .readback import ReadModel
+
+    s = Script(rm.SMALL)
+    s.write(rm.disc_addr(1, rm.DISC_SHIFT), 0xFFFFFFFF)
+    s.write(rm.REG_TBL_SHADOW + rm.TBL_ACT_ENABLE, 0x12345678)
+    s.write(rm.REG_TBL_COMMIT, 0xC5)
+    s.write(rm.wave_addr(2, 15), 0xFFFFFFFF)
+    s.envelope(3, [(k, -k) for k in range(8)], first=64)
+    s.waveform(3, 0, 4, 8)
+    s.push_drive(3, rm.play(8 * 500, 0))
+    s.start()
+    s.wait(100)
+    p, writes = predict(s, build=rm.SMALL, horizon=1000)
+    model = ReadModel(p)
+    start = writes[-1][0]
+    push = writes[-2][0]
+
+    def one(addr, cycle):
+        item = model.expect(addr, cycle, cycle)
+        assert not item.unknown and len(item.values) == 1, item
+        return next(iter(item.values))
+
+    assert one(rm.disc_addr(1, rm.DISC_SHIFT), start) == 0x1F
+    assert one(rm.disc_addr(1, rm.DISC_COMMIT), start) == 0
+    assert one(rm.REG_TBL_LIVE + 5 * rm.TBL_STRIDE + rm.TBL_ACT_ENABLE, start) == 0x5678
+    assert one(rm.REG_TBL_LIVE + 6 * rm.TBL_STRIDE + rm.TBL_ACT_ENABLE, start) == 0
+    assert one(rm.wave_addr(2, 15), start) == 0x0FFF00FF
+    # An envelope group reads back once its writes have settled, and never-written RAM is not predicted
+    assert model.expect(rm.env_addr(3, 64 + 5), start, start).unknown
+    assert one(rm.env_addr(3, 64 + 5), start + 60) == rm.env_word(5, -5)
+    assert model.expect(rm.env_addr(3, 0), start + 60, start + 60).unknown
+    assert one(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + 3, rm.QUEUE_LEVEL), push) == 0
+    assert one(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + 3, rm.QUEUE_LEVEL), push + 1) == 1
+    assert one(rm.REG_STATUS, start + 1) == 0 and one(rm.REG_STATUS, start + 2) == rm.STATUS_RUNNING
+    assert one(rm.REG_TIME_LO, start + 12) == 80
+    assert model.expect(rm.REG_TIME_LO, start + 2, start + 4).values == {0, 8, 16}
+    unmapped = model.expect(rm.disc_addr(4, rm.DISC_SHIFT), start, start)
+    assert unmapped.resp == rm.RESP_SLVERR and unmapped.values == {0}
+    assert model.expect(rm.REG_CTRL + 2, start, start).resp == rm.RESP_SLVERR

@@ -2,7 +2,8 @@
 
 from dataclasses import dataclass, field
 
-from .regmap import CTRL_START, CTRL_STOP, START_TO_WORD0, STOP_DRAIN
+from .regmap import (CTRL_START, CTRL_STOP, START_TO_WORD0, STATUS_RUNNING, STATUS_START_HELD,
+                     STATUS_STOPPING, STOP_DRAIN)
 
 
 @dataclass
@@ -55,25 +56,26 @@ class Timebase:
         self.notes = []
 
     def ctrl(self, cycle, value):
-        arrive = cycle + 1
+        """A CTRL write acts on the state of the cycle in which it is accepted."""
         if value & CTRL_STOP:
-            run = self.run_at(arrive)
-            if run is not None and run.running(arrive) and run.stop_accept is None:
+            run = self.run_at(cycle)
+            if run is not None and run.running(cycle) and run.stop_accept is None:
                 run.stop_accept = cycle
             else:
                 self.notes.append(f"STOP accepted in cycle {cycle} while not running is ignored")
             return
         if not value & CTRL_START:
             return
-        if self.runs and self.runs[-1].w0 > arrive:
-            self.notes.append(f"START in cycle {cycle} while a start is held is ignored")
+        if self.runs and self.runs[-1].w0 > cycle:
+            self.notes.append(f"START in cycle {cycle} while a start is pending or held is ignored")
             return
-        run = self.run_at(arrive)
+        run = self.run_at(cycle)
         if run is None:
             self.runs.append(Run(len(self.runs), cycle, cycle + START_TO_WORD0))
-        elif run.running(arrive) and (run.stop_cycle is None or arrive < run.stop_cycle):
+        elif run.stop_accept is None:
             self.notes.append(f"START in cycle {cycle} while running is ignored")
         else:
+            # A START in the stop cycle itself is taken as held, like one in the drain
             self.runs.append(Run(len(self.runs), cycle, run.idle_from, held=True))
 
     def run_at(self, cycle):
@@ -95,14 +97,31 @@ class Timebase:
         return 0 if run is None else cycle - run.w0
 
     def run_for_issue(self, cycle):
-        """Run in which a command issued in this cycle takes effect."""
+        """Run in which a command issued in this cycle takes effect: the running
+        one, or the next one while idle or draining."""
         run = self.run_at(cycle)
-        if run is not None:
+        if run is not None and run.running(cycle):
             return run
         for run in self.runs:
             if run.w0 > cycle:
                 return run
         return None
+
+    def running_word(self, cycle):
+        """W(c) of the issue rules: W while running, 0 while idle or draining."""
+        run = self.run_at(cycle)
+        return cycle - run.w0 if run is not None and run.running(cycle) else 0
+
+    def status(self, cycle):
+        """STATUS as held in this cycle: RUNNING, STOPPING and START_HELD."""
+        value = 0
+        run = self.run_at(cycle)
+        if run is not None:
+            value |= STATUS_RUNNING if run.running(cycle) else STATUS_STOPPING
+        for held in self.runs:
+            if held.held and held.start_accept < cycle < held.w0:
+                value |= STATUS_START_HELD
+        return value
 
     def next_run_start(self, cycle):
         for run in self.runs:

@@ -15,17 +15,31 @@ from model import regmap as rm
 from model.block import BlockModel
 from model.stimulus import AdcStimulus
 from model.timebase import Timebase
-from scoreboard import (BranchScoreboard, Checker, DacScoreboard, ResultScoreboard, check_counters,
-                        check_read_responses, check_write_responses)
+from scoreboard import (BranchScoreboard, Checker, DacScoreboard, ResultScoreboard, check_counters, check_irq_trace,
+                        check_read_responses, check_read_values, check_write_responses)
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
 
 CLOCK_NS = 2
 RESET_CYCLES = 16
+HANDSHAKE_LIMIT = 500
 
 
 class WatchdogExpired(Exception):
     pass
+
+
+class Epoch:
+    """What the testbench saw between two resets, kept when a reset ends it."""
+
+    def __init__(self, env, last_cycle):
+        self.first_cycle = env.epoch_first
+        self.last_cycle = last_cycle
+        self.writes = env.writes
+        self.write_resps = env.write_resps
+        self.reads = env.reads
+        self.dac_stall = env.dac_stall
+        self.frames = []
 
 
 class PortBus:
@@ -50,6 +64,12 @@ class PortBus:
         for attr, handle in self._signals.items():
             if hasattr(obj, attr):
                 setattr(obj, attr, handle.value)
+
+
+def _drain(channel):
+    """Take responses of accesses driven on the pins out of the master's queue."""
+    while not channel.empty():
+        channel.recv_nowait()
 
 
 def _int(handle):
@@ -90,6 +110,12 @@ class TopEnv:
         self._held = None
         self.dac_ready = None
         self.dac_stall = {}
+        self.adc_idle_valid = None
+        self.transfers = []
+        self.epochs = []
+        self.epoch_first = None
+        self._reference = None
+        self.reset_start = None
 
         aw = PortBus(dut, "s_axil", awaddr=dut.i_s_axil_awaddr, awprot=dut.i_s_axil_awprot,
                      awvalid=dut.i_s_axil_awvalid, awready=dut.o_s_axil_awready)
@@ -123,6 +149,44 @@ class TopEnv:
         await ClockCycles(dut.i_clk, 3)
         self.log.info(f"reset released, first cycle sampling i_rst_n high is {self.reset_release}")
 
+    async def reset(self, cycles=RESET_CYCLES, release=None):
+        """Assert reset in mid-test for `cycles` edges and begin a new epoch.
+
+        The epoch that ends is kept in `epochs` with the stream transfers taken
+        before the reset. `release`, if given, is awaited in place of the
+        ordinary release and must raise i_rst_n itself."""
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        await ClockCycles(dut.i_clk, 2)
+        epoch = Epoch(self, self.reset_start)
+        while not self.stream.empty():
+            epoch.frames.append(self.stream.recv_nowait(compact=False))
+        self.epochs.append(epoch)
+        self.log.info(f"cycle {self.reset_start}: reset asserted, epoch of cycles {epoch.first_cycle} to"
+                      f" {epoch.last_cycle} kept with {len(epoch.writes)} writes")
+        self.epoch_first = self.reset_start + 1
+        self.writes = []
+        self.write_resps = []
+        self.reads = []
+        self.timebase = Timebase()
+        self.dac_stall = {}
+        self.res_ready_low = False
+        self.transfers = []
+        self._aw = []
+        self._w = []
+        self._ar = []
+        await ClockCycles(dut.i_clk, max(cycles - 2, 0))
+        if release is None:
+            dut.i_rst_n.value = 1
+            await ClockCycles(dut.i_clk, 3)
+        else:
+            await release()
+        self.log.info(f"reset released, first cycle sampling i_rst_n high is {self.reset_release}")
+
+    def check_from(self):
+        """First cycle whose outputs follow the reset that began this epoch."""
+        return self.reset_start + 1
+
     async def run(self, body, max_cycles):
         """Run a test body under a cycle watchdog."""
         task = cocotb.start_soon(body)
@@ -143,8 +207,14 @@ class TopEnv:
             self.cycle += 1
             cycle = self.cycle
             self.edge_cycle[get_sim_time()] = cycle
+            if self._reference is None:
+                self._reference = (get_sim_time(unit="ps"), cycle)
             reset_n = _int(dut.i_rst_n)
             if reset_n == 0:
+                if cycle - 1 not in self.reset_cycles:
+                    self.reset_start = cycle
+                    if self.epoch_first is None:
+                        self.epoch_first = cycle + 1
                 self.reset_cycles.add(cycle)
                 self.reset_release = None
             elif reset_n == 1 and self.reset_release is None and self.reset_cycles:
@@ -187,7 +257,7 @@ class TopEnv:
                     valid |= int(self.adc.word_valid(line, word)) << line
             else:
                 value = 0
-                valid = (1 << n_lines) - 1
+                valid = (1 << n_lines) - 1 if self.adc_idle_valid is None else self.adc_idle_valid(following)
             dut.i_adc_tdata.value = value
             dut.i_adc_tvalid.value = valid
 
@@ -205,6 +275,13 @@ class TopEnv:
         ready = _int(dut.i_res_tready)
         if ready == 0 and self.reset_release is not None and cycle > self.reset_release:
             self.res_ready_low = True
+        # A transfer is held only out of reset, and reset may withdraw it
+        if self.reset_release is None or cycle <= self.reset_release:
+            self._held = None
+            return
+        if valid == 1 and ready == 1:
+            keep = _int(dut.o_res_tkeep)
+            self.transfers.append((cycle, None if keep is None else bin(keep).count("1") // 16))
         if self._held is not None:
             if valid != 1 or (_int(dut.o_res_tdata), _int(dut.o_res_tkeep)) != self._held:
                 self.protocol_errors.append(f"cycle {cycle}: result transfer changed before it was accepted")
@@ -243,6 +320,91 @@ class TopEnv:
     async def read(self, addr):
         resp = await self.axil.read(addr, 4)
         return int.from_bytes(resp.data, "little"), int(resp.resp)
+
+    async def raw_write(self, addr, data):
+        """One write driven on the pins from the current cycle, AW and W together.
+        For unaligned addresses and for writes that must land in a chosen cycle;
+        call it right after a rising edge and only while the master is idle."""
+        (accepted,) = await self.write_burst([(addr, data)])
+        return accepted, self.write_resps[-1][1]
+
+    async def raw_read(self, addr):
+        """One read driven on the pins from the current cycle."""
+        dut = self.dut
+        dut.i_s_axil_araddr.value = addr
+        dut.i_s_axil_arprot.value = 0
+        dut.i_s_axil_arvalid.value = 1
+        for _ in range(HANDSHAKE_LIMIT + 1):
+            await RisingEdge(dut.i_clk)
+            if _int(dut.o_s_axil_arready) == 1:
+                dut.i_s_axil_arvalid.value = 0
+                break
+        else:
+            raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+        for _ in range(HANDSHAKE_LIMIT + 1):
+            await RisingEdge(dut.i_clk)
+            if _int(dut.o_s_axil_rvalid) == 1 and _int(dut.i_s_axil_rready) == 1:
+                data, resp = _int(dut.o_s_axil_rdata), _int(dut.o_s_axil_rresp)
+                break
+        else:
+            raise RuntimeError(f"read {addr:#07x} not answered within {HANDSHAKE_LIMIT} cycles")
+        await RisingEdge(dut.i_clk)
+        _drain(self.axil.read_if.r_channel)
+        return data, resp
+
+    def edge(self):
+        """Number of the latest rising edge, from the simulation time. Right after
+        an edge it is that edge's cycle, whether or not the monitor has run yet."""
+        time, cycle = self._reference
+        return cycle + round(get_sim_time(unit="ps") - time) // (CLOCK_NS * 1000)
+
+    async def to_edge(self, cycle):
+        """Wait for rising edge `cycle`, so that what is driven next lands in cycle + 1."""
+        while self.edge() < cycle:
+            await RisingEdge(self.dut.i_clk)
+        if self.edge() != cycle:
+            raise RuntimeError(f"edge {cycle} has passed, now at edge {self.edge()}")
+
+    async def write_burst(self, writes):
+        """Writes driven on the pins back to back, each offered in the cycle after the
+        previous one is accepted. Returns the cycles of acceptance."""
+        dut = self.dut
+        accepted = []
+        responses = len(self.write_resps)
+        for addr, data in writes:
+            dut.i_s_axil_awaddr.value = addr
+            dut.i_s_axil_awprot.value = 0
+            dut.i_s_axil_awvalid.value = 1
+            dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
+            dut.i_s_axil_wstrb.value = 0xF
+            dut.i_s_axil_wvalid.value = 1
+            aw_done = w_done = False
+            waited = 0
+            while not (aw_done and w_done):
+                await RisingEdge(dut.i_clk)
+                # The master's B queue holds two responses, so take them as they come
+                _drain(self.axil.write_if.b_channel)
+                waited += 1
+                if not aw_done and _int(dut.o_s_axil_awready) == 1:
+                    aw_done = True
+                    dut.i_s_axil_awvalid.value = 0
+                if not w_done and _int(dut.o_s_axil_wready) == 1:
+                    w_done = True
+                    dut.i_s_axil_wvalid.value = 0
+                if waited > HANDSHAKE_LIMIT:
+                    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+            accepted.append(self.edge())
+        waited = 0
+        while len(self.write_resps) < responses + len(writes):
+            await RisingEdge(dut.i_clk)
+            _drain(self.axil.write_if.b_channel)
+            waited += 1
+            if waited > HANDSHAKE_LIMIT:
+                raise RuntimeError(f"{responses + len(writes) - len(self.write_resps)} write responses missing"
+                                   f" after {HANDSHAKE_LIMIT} cycles, bready {_int(dut.i_s_axil_bready)}")
+        await RisingEdge(dut.i_clk)
+        _drain(self.axil.write_if.b_channel)
+        return accepted
 
     async def until_word(self, word):
         """Wait for the first cycle in which the timebase reads `word`."""
@@ -291,15 +453,19 @@ class TopEnv:
         """Keep the model's inputs beside the results, to rerun the model offline."""
         with open(name, "w") as handle:
             json.dump({"build": self.build.name, "horizon": self.cycle, "writes": self.writes,
-                       "res_stall": self.res_ready_low, "dac_stall": self.dac_stall}, handle)
+                       "res_stall": self.res_ready_low, "dac_stall": self.dac_stall,
+                       "reads": self.reads, "irq": self.irq, "first_cycle": self.check_from()}, handle)
 
     def model(self):
         return BlockModel(self.build, self.writes, self.adc, self.cycle, dac_stall=self.dac_stall,
                           res_stall=self.res_ready_low)
 
 
-async def verify(env, name):
-    """Stop the run, let it drain, and check every port against the model."""
+async def verify(env, name, check_values=False):
+    """Stop the run, let it drain, and check every port against the model.
+
+    With `check_values`, the data of every register read and o_irq in every
+    cycle are checked against the model too."""
     log = env.log
     await env.write(rm.REG_CTRL, rm.CTRL_STOP)
     await env.cycles(rm.STOP_DRAIN + 60)
@@ -312,7 +478,8 @@ async def verify(env, name):
     prediction = model.predict(results.observed)
     for note in prediction.notes:
         log.info(f"model: {note}")
-    dac = DacScoreboard(log, prediction, env, first_cycle=min(env.reset_cycles) + 1)
+    first = env.check_from()
+    dac = DacScoreboard(log, prediction, env, first_cycle=first)
     branch = BranchScoreboard(log, prediction, dac)
     other = Checker(log, "ports")
     for error in env.protocol_errors:
@@ -323,9 +490,12 @@ async def verify(env, name):
     if not must <= bool(env.irq[-1]) <= may:
         other.fail(f"o_irq is {env.irq[-1]} at the end, expected {int(must)}" + (" or 1" if may != must else ""))
     if not any(data for _, addr, data in env.writes if addr == rm.REG_IRQ_ENABLE):
-        high = [cycle for cycle, value in enumerate(env.irq, 1) if value]
+        high = [cycle for cycle, value in enumerate(env.irq, 1) if value and cycle >= first]
         if high:
             other.fail(f"o_irq is high in cycle {high[0]} with every interrupt disabled")
+    if check_values:
+        check_read_values(env, prediction, other)
+        check_irq_trace(env, prediction, other, first, horizon)
     await check_counters(env, prediction, other, drops=results.missing if env.res_ready_low else None)
     total = sum(len(v) for v in prediction.records.values())
     log.info(f"results: {results.matched} records matched of {total} windows,"

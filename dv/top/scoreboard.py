@@ -4,6 +4,7 @@ import numpy as np
 
 from model import regmap as rm
 from model.dsp import PLAYER_TOLERANCE
+from model.readback import ReadModel
 
 SHOW = 12
 
@@ -68,13 +69,14 @@ class DacScoreboard(Checker):
     """Every DAC sample of every channel in every cycle: exactly zero outside
     pulses and within the player's tolerance inside them."""
 
-    def __init__(self, log, prediction, env, first_cycle):
+    def __init__(self, log, prediction, env, first_cycle, last_cycle=None):
         super().__init__(log, "dac")
         self.bad_samples = set()
         self.compared = 0
         self.played = 0
         build = prediction.build
-        for cycle in range(first_cycle, env.cycle + 1):
+        last_cycle = env.cycle if last_cycle is None else last_cycle
+        for cycle in range(first_cycle, last_cycle + 1):
             raw = env.dac[cycle - 1]
             for channel in range(build.n_drive):
                 want = prediction.dac_word(channel, cycle)
@@ -190,3 +192,34 @@ def check_read_responses(env, prediction, checker):
             checker.fail(f"unmapped read {addr:#07x} in cycle {cycle} returned {data:#x}, expected zero")
         if fixed is not None and data != fixed:
             checker.fail(f"read {addr:#07x} in cycle {cycle} returned {data:#x}, expected {fixed:#x}")
+
+
+def check_read_values(env, prediction, checker, reads=None):
+    """Data of every register read against the model, from the cycle of its AR
+    handshake to the cycle of its R handshake."""
+    model = ReadModel(prediction)
+    checked = unknown = 0
+    for first, last, addr, data, resp in env.reads if reads is None else reads:
+        want = model.expect(addr, first, last)
+        if want.unknown:
+            unknown += 1
+            continue
+        checked += 1
+        if data is None or not want.accepts(data):
+            shown = "X" if data is None else f"{data:#x}"
+            checker.fail(f"read {want.name} ({addr:#07x}) in cycles {first} to {last} returned {shown},"
+                         f" expected {want.describe()}")
+    env.log.info(f"register reads: {checked} values checked, {unknown} not predicted by the model")
+    return checked
+
+
+def check_irq_trace(env, prediction, checker, first, last):
+    """o_irq in every cycle against ERROR & IRQ_ENABLE of the cycle before."""
+    high = 0
+    for cycle in range(first, last + 1):
+        got = env.irq[cycle - 1]
+        high += bool(got)
+        must, may = prediction.irq_range(cycle)
+        if got is None or not must <= bool(got) <= may:
+            checker.fail(f"cycle {cycle}: o_irq is {got}, expected {int(must)}" + (" or 1" if may != must else ""))
+    env.log.info(f"o_irq: {last - first + 1} cycles checked, high in {high}")
