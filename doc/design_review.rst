@@ -5,9 +5,10 @@ The plan was reviewed before design work by working concrete cases through it:
 operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the latency and width budgets. A second round of cases came
 from reading the plan and the requirements again. Each case below held for the
-plan as first written. The table gives the fix that the specification and the
-design carry now and the test that covers it. "No test yet" means that no test
-in the suite exercises the case so far.
+plan as first written. A third round worked cases through the specification
+itself, after the plan's fixes were written into it. The table gives the fix
+that the specification and the design carry now and the test that covers it,
+or "no test yet". Test names are module and test case under ``dv/``.
 
 .. list-table::
    :header-rows: 1
@@ -25,27 +26,33 @@ in the suite exercises the case so far.
      - Queues issue up to ``AHEAD`` words early and each command carries its
        word and offset. One command of each kind per word and queue; a second
        is dropped with ILLEGAL.
-     - No test yet
+     - ``test_readout_groups`` (``test_tone_groups``, ``test_drive_groups``,
+       ``test_group_burst``) and
+       ``test_control_errors.second_command_of_a_kind``
    * - Back-to-back windows shorter than eight samples need several window
        starts in one word (4-sample windows at samples 800 and 804).
      - Serious
      - Not fixed. At most one window start per tone and word, and the second
        start is dropped with ILLEGAL. Listed as a known issue, because the
        requirements allow such windows.
-     - No test yet
+     - ``test_readout.test_two_starts_in_one_word`` (the rule) and
+       ``test_readout.test_short_windows_in_one_word`` (the requirement, a
+       known failure)
    * - A taken WAIT_BRANCH whose skip passes the head buffer left the
        instruction after the skip in RAM, so the next PLAY at the resume
        distance went late.
      - Serious
      - While waiting, the queue prefetches both continuations and the outcome
        only selects one.
-     - No test yet
+     - ``test_feedback_resume.resume_distance`` (skips 0, 1 and 12, taken,
+       not taken and timeout)
    * - The wait's sample offset was dropped, so a window closing in the wait's
        word but before its sample satisfied the wait with a stale state.
      - Serious
      - Results carry close word and offset, and a tone counts only for a close
        sample at or after the wait's sample.
-     - No test yet
+     - ``test_feedback_resume.wait_offset_rule`` and
+       ``test_branch.test_wait_offset_rule``
    * - STOP then START: a queue blocked on a wait hung, an aborted result
        satisfied an arm of the next run, and a window issued before STOP
        opened after it.
@@ -53,34 +60,40 @@ in the suite exercises the case so far.
      - STOP flushes the queues once, discards commands for later words,
        cancels arms and closes open windows ABORTED. A 64-cycle drain follows,
        and a START during it is held.
-     - No test yet
+     - ``test_control_modes`` (``stop_while_waiting``, ``stop_word_rules``,
+       ``stop_then_start``) and ``test_random.random_stops_gaps_and_stalls``
    * - Multi-word settings rewritten under traffic: a threshold written low
        half first was zero for results in between, and a table entry matched
        a new MASK with an old VALUE.
      - Serious
      - Shadow sets per tone and one shadow entry for the table, each copied
        whole by a single commit write.
-     - No test yet
+     - ``test_readout.test_settings_change`` (unit),
+       ``test_branch.test_table_change`` (unit) and
+       ``test_feedback_random.random_branches`` (table rewritten while
+       running)
    * - All tones running back-to-back 8-sample windows made 16 records per
        cycle against a stream of one record per cycle, so records dropped with
        ``tready`` high.
      - Serious
      - One 128-bit record slot per tone in every transfer, ``tkeep`` marking
        the filled slots.
-     - No test yet
+     - ``test_control_stream`` (``every_tone_full_rate``,
+       ``every_tone_backpressure``)
    * - A one-port queue RAM lost a read slot to every push, so a queue issuing
        every word while software pushed went late after about 33
        instructions.
      - Serious
      - Queues use a one-read one-write RAM.
-     - No test yet
+     - ``test_control_modes.queue_streaming``
    * - A feedback start met a running pulse that read bank 0 in the cycle in
        which the new pulse's word 0 was due, so the conditional pulse missed
        ``W + 32``.
      - Minor
      - A fixed early read slot for word 0 between start decode and the RAM
        address stage.
-     - No test yet
+     - ``test_player.test_feedback_phase`` (unit, every running phase) and the
+       feedback sweeps of ``test_feedback``
    * - A SET_PHASE and a PLAY on word 16, the first word that a program may
        use, issued in cycles 0 and 1 after START, so the PLAY went late. The
        same happened to the second instruction after a branch outcome.
@@ -88,7 +101,8 @@ in the suite exercises the case so far.
      - Queues issue while the block is idle, so a program pushed before START
        is issued in advance. After an outcome, the nth instruction is on time
        from word ``W + 35 + n``, and the specification publishes that rule.
-     - No test yet
+     - ``test_readout_groups.test_groups_on_first_word`` and
+       ``test_feedback_resume.resume_pair_one_word_early``
    * - Software writes STOP, pushes the next program and writes START without
        polling. A queue held in flush for the whole drain would have dropped
        the push silently.
@@ -96,7 +110,7 @@ in the suite exercises the case so far.
      - The flush happens once, in the stop cycle, and takes partial pushes and
        skip counts with it. Later pushes are kept and issued from the first
        idle cycle.
-     - No test yet
+     - ``test_control_modes.stop_push_start_without_polling``
    * - Commands kept in per-kind lists inside every unit needed lists of about
        24 entries per kind to cover a queue running ``LEAD + AHEAD`` words
        ahead.
@@ -104,4 +118,57 @@ in the suite exercises the case so far.
      - The issued-but-not-applied instructions stay in the queue (at most
        nine) and reach their unit exactly 15 cycles before their word, so the
        units need no lists. The behaviour at the ports is unchanged.
+     - Every top-level test, whose model applies the issue rules of the
+       specification cycle by cycle
+   * - A queue that counted an issued instruction until it took effect could
+       hold only nine instructions in any 16 words, so a program with one
+       window per word went late from its tenth window.
+     - Serious
+     - An issued instruction counts only until its delivery cycle, 15 cycles
+       before its word, and a new one can issue in that cycle.
+     - ``test_control_modes.queue_streaming`` and
+       ``test_readout_groups.test_group_burst``
+   * - Commit boundaries given in timebase words could not be applied across
+       runs or to a commit written while idle.
+     - Serious
+     - The boundaries are given in clock cycles from the commit write, so a
+       commit while idle applies to the whole next run.
+     - ``test_readout.test_settings_change`` (unit) and
+       ``test_feedback_random.random_branches``
+   * - STOP cancelled the arm of a waiting queue but did not end its wait, so
+       the queue never issued again.
+     - Serious
+     - The flush in the stop cycle also ends every wait.
+     - ``test_control_modes.stop_while_waiting``
+   * - A program pushed during the drain and started by a held START was not
+       issued in advance, so its second instruction on word 16 went late.
+     - Minor
+     - Queues issue during the drain as they do while idle.
+     - ``test_control_modes.stop_push_start_without_polling``
+   * - The waveform table write was given two different deadlines.
+     - Minor
+     - One rule: a write accepted in cycle ``c`` is used by pulses whose first
+       word comes in cycle ``c + 13`` or later.
+     - ``test_player.test_wave_table_timing`` (unit)
+   * - The stream's no-drop claim failed in the cycles after a stall, when the
+       staging was still full.
+     - Minor
+     - The claim holds while ``tready`` has been high since the staging was
+       last empty.
+     - ``test_control_stream.every_tone_backpressure``
+   * - An envelope access can wait for hundreds of cycles while pulses start on
+       every word, and the register port waits behind it.
+     - Minor
+     - Not fixed. Listed as a known issue.
+     - ``test_player.test_envelope_access_every_word`` (unit, prints the wait)
+   * - Samples 0 to 127 of a run cannot carry an instruction, because commands
+       need 16 words of notice.
+     - Minor
+     - Not fixed. Listed as a known issue.
      - No test yet
+   * - The NCO is specified only to within 2 LSB, so a state near a threshold,
+       and the branch that depends on it, cannot be predicted.
+     - Minor
+     - The specification gives the band, and tests keep projections outside
+       it.
+     - Every top-level test checks its settings against the band
