@@ -171,4 +171,5 @@ or "no test yet". Test names are module and test case under ``dv/``.
      - Minor
      - The specification gives the band, and tests keep projections outside
        it.
-     - Every top-level test checks its settings against the band
+     - The top-level feedback and readout tests check their settings against
+       the band
