@@ -66,13 +66,14 @@ module etq_regs
     input  logic          [      N_DRIVE-1:0]                    i_dac_stall,
     output logic                                                 o_irq
 );
-
   // Address fields
   localparam int WORD_LSB = 2;
   localparam int BLOCK_LSB = $clog2(DISC_STRIDE);
   localparam int FIELD_W = BLOCK_LSB - WORD_LSB;
   localparam int GLOBAL_TOP = $clog2(int'(REG_COUNT_BASE) + COUNTERS * AXI_DATA_W / 8);
+  localparam int GLOBAL_IDX_W = GLOBAL_TOP - WORD_LSB;
   localparam int COUNT_LSB = $clog2(REG_COUNT_BASE);
+  localparam int COUNT_FIRST = int'(REG_COUNT_BASE) >> WORD_LSB;
   localparam int DISC_TOP = BLOCK_LSB + TONE_IDX_W;
   localparam int TBL_TOP = $clog2(TBL_STRIDE) + ENTRY_IDX_W;
   localparam int QUEUE_TOP = $clog2(QUEUE_STRIDE) + QUEUE_IDX_W;
@@ -83,26 +84,37 @@ module etq_regs
   localparam int ENV_TOP = ENV_LSB + CHANNEL_IDX_W;
 
   // Field positions inside a register block
-  localparam logic [FIELD_W-1:0] F_SHIFT = DISC_SHIFT[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_COEF_A = DISC_COEF_A[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_COEF_B = DISC_COEF_B[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_THR0_LO = DISC_THR0_LO[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_THR0_HI = DISC_THR0_HI[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_THR1_LO = DISC_THR1_LO[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_THR1_HI = DISC_THR1_HI[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_DISC_COMMIT = DISC_COMMIT[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_MASK = TBL_MASK[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_VALUE = TBL_VALUE[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_ACT_ENABLE = TBL_ACT_ENABLE[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_ACT_WAVE_LO = TBL_ACT_WAVE_LO[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_ACT_WAVE_HI = TBL_ACT_WAVE_HI[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_ENABLE = TBL_ENABLE[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_TBL_COMMIT = REG_TBL_COMMIT[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_PUSH3 = QUEUE_PUSH3[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_LEVEL = QUEUE_LEVEL[BLOCK_LSB-1:WORD_LSB];
-  localparam logic [FIELD_W-1:0] F_CLEAR = QUEUE_CLEAR[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_SHIFT = DISC_SHIFT[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_COEF_A = DISC_COEF_A[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_COEF_B = DISC_COEF_B[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_THR0_LO = DISC_THR0_LO[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_THR0_HI = DISC_THR0_HI[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_THR1_LO = DISC_THR1_LO[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_THR1_HI = DISC_THR1_HI[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_DISC_COMMIT = DISC_COMMIT[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_MASK = TBL_MASK[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_VALUE = TBL_VALUE[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_ACT_ENABLE = TBL_ACT_ENABLE[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_ACT_WAVE_LO = TBL_ACT_WAVE_LO[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_ACT_WAVE_HI = TBL_ACT_WAVE_HI[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_ENABLE = TBL_ENABLE[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_TABLE_COMMIT = REG_TBL_COMMIT[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_PUSH3 = QUEUE_PUSH3[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_LEVEL = QUEUE_LEVEL[BLOCK_LSB-1:WORD_LSB];
+  localparam logic [FIELD_W-1:0] FIELD_CLEAR = QUEUE_CLEAR[BLOCK_LSB-1:WORD_LSB];
 
-  localparam int WORD_ADDR_W = AXI_ADDR_W - WORD_LSB;
+  // Global registers by word
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_ID = REG_ID[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_BUILD = REG_BUILD[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_CTRL = REG_CTRL[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_STATUS = REG_STATUS[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_ERROR = REG_ERROR[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_IRQ_ENABLE = REG_IRQ_ENABLE[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_TIME_LO = REG_TIME_LO[GLOBAL_TOP-1:WORD_LSB];
+  localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_TIME_HI = REG_TIME_HI[GLOBAL_TOP-1:WORD_LSB];
+
+  localparam int CTRL_START = 0;
+  localparam int CTRL_STOP = 1;
   localparam int PUSH_STAGED = 3;
   localparam int WAVE_ACT_HALF = MAX_DRIVE / 2;
   localparam int THR_HI_W = THR_W - AXI_DATA_W;
@@ -123,7 +135,7 @@ module etq_regs
     logic [QUEUE_IDX_W-1:0] queue_index;
   } access_t;
 
-  // Region and index of one address
+  // Decode the region and index of an address
   function automatic access_t decode(input logic [AXI_ADDR_W-1:0] addr);
     access_t access;
     logic [FIELD_W-1:0] field;
@@ -136,11 +148,11 @@ module etq_regs
     access.disc = addr[AXI_ADDR_W-1:DISC_TOP] == REG_DISC_BASE[AXI_ADDR_W-1:DISC_TOP] &&
         int'(addr[DISC_TOP-1:BLOCK_LSB]) < N_TONES;
     access.tbl_shadow = addr[AXI_ADDR_W-1:BLOCK_LSB] == REG_TBL_SHADOW[AXI_ADDR_W-1:BLOCK_LSB] &&
-        field <= F_TBL_COMMIT;
+        field <= FIELD_TABLE_COMMIT;
     access.tbl_live = addr[AXI_ADDR_W-1:TBL_TOP] == REG_TBL_LIVE[AXI_ADDR_W-1:TBL_TOP] &&
-        field <= F_ENABLE;
-    if (addr[AXI_ADDR_W-1:QUEUE_TOP] == REG_QUEUE_BASE[AXI_ADDR_W-1:QUEUE_TOP] && field <= F_CLEAR)
-    begin
+        field <= FIELD_ENABLE;
+    if (addr[AXI_ADDR_W-1:QUEUE_TOP] == REG_QUEUE_BASE[AXI_ADDR_W-1:QUEUE_TOP] &&
+        field <= FIELD_CLEAR) begin
       if (int'(number) < DRIVE_QUEUE_FIRST) begin
         access.queues = int'(number) < N_TONES;
         access.queue_index = number;
@@ -166,14 +178,14 @@ module etq_regs
     logic [AXI_DATA_W-1:0] value;
     value = '0;
     case (field)
-      F_SHIFT:   value[SHIFT_W-1:0] = cfg.shift;
-      F_COEF_A:  value[COEF_W-1:0] = cfg.coef_a;
-      F_COEF_B:  value[COEF_W-1:0] = cfg.coef_b;
-      F_THR0_LO: value = cfg.thr0[AXI_DATA_W-1:0];
-      F_THR0_HI: value[THR_HI_W-1:0] = cfg.thr0[THR_W-1:AXI_DATA_W];
-      F_THR1_LO: value = cfg.thr1[AXI_DATA_W-1:0];
-      F_THR1_HI: value[THR_HI_W-1:0] = cfg.thr1[THR_W-1:AXI_DATA_W];
-      default:   ;
+      FIELD_SHIFT:   value[SHIFT_W-1:0] = cfg.shift;
+      FIELD_COEF_A:  value[COEF_W-1:0] = cfg.coef_a;
+      FIELD_COEF_B:  value[COEF_W-1:0] = cfg.coef_b;
+      FIELD_THR0_LO: value = cfg.thr0[AXI_DATA_W-1:0];
+      FIELD_THR0_HI: value[THR_HI_W-1:0] = cfg.thr0[THR_W-1:AXI_DATA_W];
+      FIELD_THR1_LO: value = cfg.thr1[AXI_DATA_W-1:0];
+      FIELD_THR1_HI: value[THR_HI_W-1:0] = cfg.thr1[THR_W-1:AXI_DATA_W];
+      default:       ;
     endcase
     return value;
   endfunction
@@ -183,88 +195,111 @@ module etq_regs
     logic [AXI_DATA_W-1:0] value;
     value = '0;
     case (field)
-      F_MASK: value = entry.mask;
-      F_VALUE: value = entry.value;
-      F_ACT_ENABLE: value[MAX_DRIVE-1:0] = entry.act_enable;
-      F_ACT_WAVE_LO: value = entry.act_wave[WAVE_ACT_HALF-1:0];
-      F_ACT_WAVE_HI: value = entry.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF];
-      F_ENABLE: value[0] = entry.enable;
+      FIELD_MASK: value = entry.mask;
+      FIELD_VALUE: value = entry.value;
+      FIELD_ACT_ENABLE: value[MAX_DRIVE-1:0] = entry.act_enable;
+      FIELD_ACT_WAVE_LO: value = entry.act_wave[WAVE_ACT_HALF-1:0];
+      FIELD_ACT_WAVE_HI: value = entry.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF];
+      FIELD_ENABLE: value[0] = entry.enable;
       default: ;
     endcase
     return value;
   endfunction
 
   // Front end strobes
-  logic                                                                        write;
-  logic                                                                        write_block;
-  logic                                                                        write_error;
-  logic                                                                        write_defer;
-  logic                                                                        write_done;
-  logic                                                                        read;
-  logic                                                                        read_block;
-  logic          [            AXI_DATA_W-1:0]                                  read_data;
-  logic                                                                        read_error;
-  logic                                                                        read_defer;
-  logic                                                                        read_done;
+  logic                                                                   write;
+  logic          [     AXI_ADDR_W-1:0]                                    write_addr;
+  logic          [     AXI_DATA_W-1:0]                                    write_data;
+  logic                                                                   write_block;
+  logic                                                                   write_error;
+  logic                                                                   write_defer;
+  logic                                                                   write_done;
+  logic                                                                   read_start;
+  logic                                                                   read_select;
+  logic                                                                   read_wait;
+  logic          [     AXI_DATA_W-1:0]                                    read_data;
+  logic                                                                   read_error;
+  logic                                                                   read_defer;
+  logic                                                                   read_done;
 
-  // Decoded accesses
-  access_t                                                                     write_access;
-  access_t                                                                     read_access;
-  logic          [           WORD_ADDR_W-1:0]                                  write_word;
-  logic          [           WORD_ADDR_W-1:0]                                  read_word;
-  logic          [               FIELD_W-1:0]                                  write_field;
-  logic          [               FIELD_W-1:0]                                  read_field;
-  logic          [            AXI_DATA_W-1:0]                                  wdata;
+  // Decoded write
+  access_t                                                                write_access;
+  logic          [   GLOBAL_IDX_W-1:0]                                    write_global;
+  logic          [        FIELD_W-1:0]                                    write_field;
+  logic                                                                   global_write;
+
+  // Registered read
+  access_t                                                                read_access_r;
+  logic          [ ENV_TOP-1:WORD_LSB]                                    read_addr_r;
+  logic          [   GLOBAL_IDX_W-1:0]                                    read_global;
+  logic          [        FIELD_W-1:0]                                    read_field;
+  logic          [     TONE_IDX_W-1:0]                                    read_tone;
+  logic          [    ENTRY_IDX_W-1:0]                                    read_entry;
+  logic          [  CHANNEL_IDX_W-1:0]                                    read_channel;
+  logic          [     WAVE_IDX_W-1:0]                                    read_wave;
 
   // Global registers
-  logic                                                                        start_r;
-  logic                                                                        stop_r;
-  logic                                                                        ctrl_write;
-  logic                                                                        stop_write;
-  logic          [                 ERR_W-1:0]                                  irq_enable_r;
-  logic          [                 ERR_W-1:0]                                  error_clear;
-  logic          [              COUNTERS-1:0]                                  count_clear;
-  logic          [                 ERR_W-1:0]                                  error;
-  logic          [              COUNTERS-1:0][ AXI_DATA_W-1:0]                 count;
-  logic          [        SAMPLE_COUNT_W-1:0]                                  sample_count;
-  logic          [            AXI_DATA_W-1:0]                                  time_hi_r;
+  logic                                                                   start_r;
+  logic                                                                   stop_r;
+  logic                                                                   stop_sent_r;
+  logic                                                                   ctrl_write;
+  logic                                                                   stop_write;
+  logic                                                                   run_stop;
+  logic          [          ERR_W-1:0]                                    irq_enable_r;
+  logic          [          ERR_W-1:0]                                    error_clear;
+  logic          [       COUNTERS-1:0]                                    count_clear;
+  logic          [          ERR_W-1:0]                                    error;
+  logic          [       COUNTERS-1:0][   AXI_DATA_W-1:0]                 count;
+  logic          [ SAMPLE_COUNT_W-1:0]                                    sample_count;
+  logic          [     AXI_DATA_W-1:0]                                    time_hi_r;
 
   // Settings
-  etq_disc_cfg_t [               N_TONES-1:0]                                  disc_shadow_r;
-  etq_disc_cfg_t [               N_TONES-1:0]                                  disc_live_r;
-  etq_entry_t                                                                  tbl_shadow_r;
-  etq_entry_t    [         TABLE_ENTRIES-1:0]                                  tbl_live_r;
-  etq_wave_t     [               N_DRIVE-1:0][      WAVES-1:0]                 wave_r;
+  etq_disc_cfg_t [        N_TONES-1:0]                                    disc_shadow_r;
+  etq_disc_cfg_t [        N_TONES-1:0]                                    disc_live_r;
+  etq_entry_t                                                             table_shadow_r;
+  etq_entry_t    [  TABLE_ENTRIES-1:0]                                    table_live_r;
+  etq_wave_t     [        N_DRIVE-1:0][        WAVES-1:0]                 wave_r;
 
   // Queues
-  logic          [              N_QUEUES-1:0][PUSH_STAGED-1:0][AXI_DATA_W-1:0] push_stage_r;
-  logic                                                                        push3;
-  logic                                                                        push_full;
-  logic          [PUSH_STAGED*AXI_DATA_W-1:0]                                  push_staged;
-  logic                                                                        push_valid_r;
-  logic          [           QUEUE_IDX_W-1:0]                                  push_queue_r;
-  etq_instr_t                                                                  push_instr_r;
-  logic          [              N_QUEUES-1:0]                                  queue_clear_r;
-  logic          [         QUEUE_LEVEL_W-1:0]                                  queue_level;
+  logic          [       N_QUEUES-1:0][  PUSH_STAGED-1:0][AXI_DATA_W-1:0] push_stage_r;
+  logic          [     MAX_QUEUES-1:0][  PUSH_STAGED-1:0][AXI_DATA_W-1:0] push_stage_all;
+  logic          [     MAX_QUEUES-1:0]                                    queue_full_all;
+  logic                                                                   push3;
+  logic                                                                   push_full;
+  logic          [    PUSH_STAGED-1:0][   AXI_DATA_W-1:0]                 push_staged;
+  logic                                                                   push_valid_r;
+  logic          [    QUEUE_IDX_W-1:0]                                    push_queue_r;
+  etq_instr_t                                                             push_instr_r;
+  logic          [       N_QUEUES-1:0]                                    queue_clear_r;
 
   // Envelope access
-  logic                                                                        env_write;
-  logic                                                                        env_read;
-  logic                                                                        env_busy;
-  logic          [            AXI_DATA_W-1:0]                                  env_data;
+  logic                                                                   env_write;
+  logic                                                                   env_read_request;
+  logic                                                                   env_read;
+  logic                                                                   env_busy;
+  logic          [     AXI_DATA_W-1:0]                                    env_data;
 
   // Read data
-  logic          [            AXI_DATA_W-1:0]                                  read_value;
-
-  logic                                                                        unused_bits;
-
-  assign unused_bits = ^{i_s_axil_awprot, i_s_axil_wstrb, i_s_axil_arprot, write_access.tbl_live};
+  logic          [2**GLOBAL_IDX_W-1:0][   AXI_DATA_W-1:0]                 global_words;
+  etq_disc_cfg_t [      MAX_TONES-1:0]                                    disc_shadow_all;
+  logic          [     MAX_QUEUES-1:0][QUEUE_LEVEL_W-1:0]                 queue_level_all;
+  etq_wave_t     [      MAX_DRIVE-1:0][        WAVES-1:0]                 wave_all;
+  etq_wave_t                                                              wave_entry;
+  logic          [     AXI_DATA_W-1:0]                                    global_value;
+  logic          [     AXI_DATA_W-1:0]                                    disc_value;
+  logic          [     AXI_DATA_W-1:0]                                    shadow_value;
+  logic          [     AXI_DATA_W-1:0]                                    live_value;
+  logic          [     AXI_DATA_W-1:0]                                    level_value;
+  logic          [     AXI_DATA_W-1:0]                                    wave_value;
+  logic          [     AXI_DATA_W-1:0]                                    read_value;
 
   etq_regs_axi u_axi (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_s_axil_awaddr (i_s_axil_awaddr),
       .i_s_axil_awvalid(i_s_axil_awvalid),
       .o_s_axil_awready(o_s_axil_awready),
+      .i_s_axil_wdata  (i_s_axil_wdata),
       .i_s_axil_wvalid (i_s_axil_wvalid),
       .o_s_axil_wready (o_s_axil_wready),
       .o_s_axil_bresp  (o_s_axil_bresp),
@@ -277,61 +312,65 @@ module etq_regs
       .o_s_axil_rvalid (o_s_axil_rvalid),
       .i_s_axil_rready (i_s_axil_rready),
       .o_write         (write),
+      .o_write_addr    (write_addr),
+      .o_write_data    (write_data),
       .i_write_block   (write_block),
       .i_write_error   (write_error),
       .i_write_defer   (write_defer),
       .i_write_done    (write_done),
-      .o_read          (read),
-      .i_read_block    (read_block),
+      .o_read          (read_start),
+      .o_read_select   (read_select),
+      .o_read_wait     (read_wait),
       .i_read_data     (read_data),
       .i_read_error    (read_error),
       .i_read_defer    (read_defer),
       .i_read_done     (read_done)
   );
 
-  // Decode both addresses
-  assign write_access = decode(i_s_axil_awaddr);
-  assign read_access = decode(i_s_axil_araddr);
-  assign write_word = i_s_axil_awaddr[AXI_ADDR_W-1:WORD_LSB];
-  assign read_word = i_s_axil_araddr[AXI_ADDR_W-1:WORD_LSB];
-  assign write_field = i_s_axil_awaddr[BLOCK_LSB-1:WORD_LSB];
-  assign read_field = i_s_axil_araddr[BLOCK_LSB-1:WORD_LSB];
-  assign wdata = i_s_axil_wdata;
+  // Decode the write
+  assign write_access = decode(write_addr);
+  assign write_global = write_addr[GLOBAL_TOP-1:WORD_LSB];
+  assign write_field = write_addr[BLOCK_LSB-1:WORD_LSB];
+  assign global_write = write && write_access.globals;
 
-  // Control and status
-  assign ctrl_write = write && write_access.globals &&
-      write_word == REG_CTRL[AXI_ADDR_W-1:WORD_LSB];
-  assign stop_write = ctrl_write && wdata[1];
+  // Pulse START or STOP from a CTRL write
+  assign ctrl_write = global_write && write_global == GLOBAL_CTRL;
+  assign stop_write = ctrl_write && write_data[CTRL_STOP];
+
+  // Mark a STOP that ends the run. A second STOP in the stop cycle still sees i_running high,
+  // and it must be ignored like any STOP while stopping.
+  assign run_stop = stop_write && i_running && !stop_sent_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_r <= 1'b0;
-      stop_r  <= 1'b0;
+      start_r     <= 1'b0;
+      stop_r      <= 1'b0;
+      stop_sent_r <= 1'b0;
     end else begin
-      start_r <= ctrl_write && wdata[0] && !wdata[1];
-      stop_r  <= stop_write;
+      start_r     <= ctrl_write && write_data[CTRL_START] && !write_data[CTRL_STOP];
+      stop_r      <= stop_write;
+      stop_sent_r <= run_stop || (stop_sent_r && i_running);
     end
   end
 
   assign o_start = start_r;
   assign o_stop  = stop_r;
 
-  // Interrupt enables
+  // Write the interrupt enables
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) irq_enable_r <= '0;
-    else if (write && write_access.globals && write_word == REG_IRQ_ENABLE[AXI_ADDR_W-1:WORD_LSB])
-      irq_enable_r <= wdata[ERR_W-1:0];
+    else if (global_write && write_global == GLOBAL_IRQ_ENABLE)
+      irq_enable_r <= write_data[ERR_W-1:0];
   end
 
   // Clear errors and counters
   always_comb begin
     error_clear = '0;
-    if (write && write_access.globals && write_word == REG_ERROR[AXI_ADDR_W-1:WORD_LSB])
-      error_clear = wdata[ERR_W-1:0];
+    if (global_write && write_global == GLOBAL_ERROR) error_clear = write_data[ERR_W-1:0];
     count_clear = '0;
-    if (write && write_access.globals &&
-        i_s_axil_awaddr[GLOBAL_TOP-1:COUNT_LSB] == REG_COUNT_BASE[GLOBAL_TOP-1:COUNT_LSB])
-      count_clear[i_s_axil_awaddr[COUNT_LSB-1:WORD_LSB]] = 1'b1;
+    if (global_write &&
+        write_addr[GLOBAL_TOP-1:COUNT_LSB] == REG_COUNT_BASE[GLOBAL_TOP-1:COUNT_LSB])
+      count_clear[write_addr[COUNT_LSB-1:WORD_LSB]] = 1'b1;
   end
 
   etq_regs_counters #(
@@ -359,21 +398,12 @@ module etq_regs
       .o_irq             (o_irq)
   );
 
-  // Capture the upper time on a TIME_LO read
-  assign sample_count = {i_word, OFFSET_W'(0)};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) time_hi_r <= '0;
-    else if (read && read_access.globals && read_word == REG_TIME_LO[AXI_ADDR_W-1:WORD_LSB])
-      time_hi_r <= sample_count[SAMPLE_COUNT_W-1:AXI_DATA_W];
-  end
-
-  // Discriminator shadow and live sets
+  // Write the discriminator shadow sets and commit them
   for (genvar t = 0; t < N_TONES; t++) begin : g_disc
     logic select;
 
     assign select = write && write_access.disc &&
-        i_s_axil_awaddr[DISC_TOP-1:BLOCK_LSB] == TONE_IDX_W'(t);
+        write_addr[DISC_TOP-1:BLOCK_LSB] == TONE_IDX_W'(t);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -381,14 +411,14 @@ module etq_regs
         disc_live_r[t]   <= '0;
       end else if (select) begin
         case (write_field)
-          F_SHIFT: disc_shadow_r[t].shift <= wdata[SHIFT_W-1:0];
-          F_COEF_A: disc_shadow_r[t].coef_a <= wdata[COEF_W-1:0];
-          F_COEF_B: disc_shadow_r[t].coef_b <= wdata[COEF_W-1:0];
-          F_THR0_LO: disc_shadow_r[t].thr0[AXI_DATA_W-1:0] <= wdata;
-          F_THR0_HI: disc_shadow_r[t].thr0[THR_W-1:AXI_DATA_W] <= wdata[THR_HI_W-1:0];
-          F_THR1_LO: disc_shadow_r[t].thr1[AXI_DATA_W-1:0] <= wdata;
-          F_THR1_HI: disc_shadow_r[t].thr1[THR_W-1:AXI_DATA_W] <= wdata[THR_HI_W-1:0];
-          F_DISC_COMMIT: disc_live_r[t] <= disc_shadow_r[t];
+          FIELD_SHIFT: disc_shadow_r[t].shift <= write_data[SHIFT_W-1:0];
+          FIELD_COEF_A: disc_shadow_r[t].coef_a <= write_data[COEF_W-1:0];
+          FIELD_COEF_B: disc_shadow_r[t].coef_b <= write_data[COEF_W-1:0];
+          FIELD_THR0_LO: disc_shadow_r[t].thr0[AXI_DATA_W-1:0] <= write_data;
+          FIELD_THR0_HI: disc_shadow_r[t].thr0[THR_W-1:AXI_DATA_W] <= write_data[THR_HI_W-1:0];
+          FIELD_THR1_LO: disc_shadow_r[t].thr1[AXI_DATA_W-1:0] <= write_data;
+          FIELD_THR1_HI: disc_shadow_r[t].thr1[THR_W-1:AXI_DATA_W] <= write_data[THR_HI_W-1:0];
+          FIELD_DISC_COMMIT: disc_live_r[t] <= disc_shadow_r[t];
           default: ;
         endcase
       end
@@ -397,18 +427,18 @@ module etq_regs
 
   assign o_disc_cfg = disc_live_r;
 
-  // Branch table shadow entry
+  // Write the branch table shadow entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tbl_shadow_r <= '0;
+      table_shadow_r <= '0;
     end else if (write && write_access.tbl_shadow) begin
       case (write_field)
-        F_MASK: tbl_shadow_r.mask <= wdata;
-        F_VALUE: tbl_shadow_r.value <= wdata;
-        F_ACT_ENABLE: tbl_shadow_r.act_enable <= wdata[MAX_DRIVE-1:0];
-        F_ACT_WAVE_LO: tbl_shadow_r.act_wave[WAVE_ACT_HALF-1:0] <= wdata;
-        F_ACT_WAVE_HI: tbl_shadow_r.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF] <= wdata;
-        F_ENABLE: tbl_shadow_r.enable <= wdata[0];
+        FIELD_MASK: table_shadow_r.mask <= write_data;
+        FIELD_VALUE: table_shadow_r.value <= write_data;
+        FIELD_ACT_ENABLE: table_shadow_r.act_enable <= write_data[MAX_DRIVE-1:0];
+        FIELD_ACT_WAVE_LO: table_shadow_r.act_wave[WAVE_ACT_HALF-1:0] <= write_data;
+        FIELD_ACT_WAVE_HI: table_shadow_r.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF] <= write_data;
+        FIELD_ENABLE: table_shadow_r.enable <= write_data[0];
         default: ;
       endcase
     end
@@ -417,26 +447,26 @@ module etq_regs
   // Commit the shadow into one live entry
   for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_entry
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) tbl_live_r[e] <= '0;
-      else if (write && write_access.tbl_shadow && write_field == F_TBL_COMMIT &&
-               wdata[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(e))
-        tbl_live_r[e] <= tbl_shadow_r;
+      if (!i_rst_n) table_live_r[e] <= '0;
+      else if (write && write_access.tbl_shadow && write_field == FIELD_TABLE_COMMIT &&
+               write_data[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(e))
+        table_live_r[e] <= table_shadow_r;
     end
   end
 
-  assign o_table = tbl_live_r;
+  assign o_table = table_live_r;
 
-  // Waveform tables
+  // Write the waveform tables
   for (genvar d = 0; d < N_DRIVE; d++) begin : g_wave_channel
     for (genvar w = 0; w < WAVES; w++) begin : g_wave
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           wave_r[d][w] <= '0;
         end else if (write && write_access.wave &&
-                     i_s_axil_awaddr[WAVE_TOP-1:WAVE_LSB] == CHANNEL_IDX_W'(d) &&
-                     i_s_axil_awaddr[WAVE_LSB-1:WORD_LSB] == WAVE_IDX_W'(w)) begin
-          wave_r[d][w].start  <= wdata[WAVE_START_W-1:0];
-          wave_r[d][w].len_m1 <= wdata[WAVE_LEN_LSB+:WAVE_LEN_W];
+                     write_addr[WAVE_TOP-1:WAVE_LSB] == CHANNEL_IDX_W'(d) &&
+                     write_addr[WAVE_LSB-1:WORD_LSB] == WAVE_IDX_W'(w)) begin
+          wave_r[d][w].start  <= write_data[WAVE_START_W-1:0];
+          wave_r[d][w].len_m1 <= write_data[WAVE_LEN_LSB+:WAVE_LEN_W];
         end
       end
     end
@@ -444,13 +474,13 @@ module etq_regs
 
   assign o_wave_table = wave_r;
 
-  // Push staging, discarded by CLEAR and STOP
+  // Stage push words, discarded by CLEAR and by a STOP that ends the run
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     logic select;
     logic clear;
 
     assign select = write && write_access.queues && write_access.queue_index == QUEUE_IDX_W'(q);
-    assign clear  = select && write_field == F_CLEAR && wdata[0];
+    assign clear  = select && write_field == FIELD_CLEAR && write_data[0];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -458,8 +488,9 @@ module etq_regs
         queue_clear_r[q] <= 1'b0;
       end else begin
         queue_clear_r[q] <= clear;
-        if (clear || stop_write) push_stage_r[q] <= '0;
-        else if (select && write_field < F_PUSH3) push_stage_r[q][write_field[1:0]] <= wdata;
+        if (clear || run_stop) push_stage_r[q] <= '0;
+        else if (select && write_field < FIELD_PUSH3)
+          push_stage_r[q][write_field[1:0]] <= write_data;
       end
     end
   end
@@ -468,22 +499,17 @@ module etq_regs
 
   // Look up the addressed queue
   always_comb begin
-    push_full   = 1'b0;
-    push_staged = '0;
-    for (int q = 0; q < N_QUEUES; q++) begin
-      if (write_access.queue_index == QUEUE_IDX_W'(q)) begin
-        push_full   = i_queue_full[q];
-        push_staged = push_stage_r[q];
-      end
-    end
-    queue_level = '0;
-    for (int q = 0; q < N_QUEUES; q++) begin
-      if (read_access.queue_index == QUEUE_IDX_W'(q)) queue_level = i_queue_level[q];
-    end
+    push_stage_all = '0;
+    push_stage_all[N_QUEUES-1:0] = push_stage_r;
+    queue_full_all = '0;
+    queue_full_all[N_QUEUES-1:0] = i_queue_full;
   end
 
+  assign push_staged = push_stage_all[write_access.queue_index];
+  assign push_full = queue_full_all[write_access.queue_index];
+
   // Commit an instruction on PUSH3
-  assign push3 = write && write_access.queues && write_field == F_PUSH3;
+  assign push3 = write && write_access.queues && write_field == FIELD_PUSH3;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -494,7 +520,7 @@ module etq_regs
       push_valid_r <= push3 && !push_full;
       if (push3) begin
         push_queue_r <= write_access.queue_index;
-        push_instr_r <= {wdata, push_staged};
+        push_instr_r <= {write_data, push_staged};
       end
     end
   end
@@ -503,9 +529,11 @@ module etq_regs
   assign o_push_queue = push_queue_r;
   assign o_push_instr = push_instr_r;
 
-  // Envelope window
+  // Arbitrate envelope accesses, reads first
+  assign env_read_request = read_access_r.env && (read_select || read_wait);
+  assign env_read = env_read_request && !env_busy;
   assign env_write = write && write_access.env;
-  assign env_read = read && read_access.env;
+  assign write_block = write_access.env && (env_busy || env_read_request);
 
   etq_regs_env #(
       .N_DRIVE(N_DRIVE)
@@ -513,14 +541,14 @@ module etq_regs
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_write        (env_write),
-      .i_write_channel(i_s_axil_awaddr[ENV_TOP-1:ENV_LSB]),
-      .i_write_sample (i_s_axil_awaddr[ENV_LSB-1:WORD_LSB]),
-      .i_write_data   (wdata),
+      .i_write_channel(write_addr[ENV_TOP-1:ENV_LSB]),
+      .i_write_sample (write_addr[ENV_LSB-1:WORD_LSB]),
+      .i_write_data   (write_data),
       .o_write_defer  (write_defer),
       .o_write_done   (write_done),
       .i_read         (env_read),
-      .i_read_channel (i_s_axil_araddr[ENV_TOP-1:ENV_LSB]),
-      .i_read_sample  (i_s_axil_araddr[ENV_LSB-1:WORD_LSB]),
+      .i_read_channel (read_addr_r[ENV_TOP-1:ENV_LSB]),
+      .i_read_sample  (read_addr_r[ENV_LSB-1:WORD_LSB]),
       .o_read_done    (read_done),
       .o_read_data    (env_data),
       .o_busy         (env_busy),
@@ -530,60 +558,80 @@ module etq_regs
       .i_env_rsp_rdata(i_env_rsp_rdata)
   );
 
-  // Hold envelope accesses while another is open, reads first
-  assign read_block  = read_access.env && env_busy;
-  assign write_block = write_access.env && (env_busy || (read && read_access.env));
-
-  // Write responses
+  // Refuse unmapped writes and pushes to a full queue
   assign write_error = !write_access.mapped || (push3 && push_full);
 
-  // Read multiplexer
-  always_comb begin
-    read_value = '0;
-    if (read_access.globals) begin
-      case (read_word)
-        REG_ID[AXI_ADDR_W-1:WORD_LSB]: read_value = BLOCK_ID;
-        REG_BUILD[AXI_ADDR_W-1:WORD_LSB]: read_value = BUILD_VALUE;
-        REG_STATUS[AXI_ADDR_W-1:WORD_LSB]: read_value[2:0] = {i_start_held, i_stopping, i_running};
-        REG_ERROR[AXI_ADDR_W-1:WORD_LSB]: read_value[ERR_W-1:0] = error;
-        REG_IRQ_ENABLE[AXI_ADDR_W-1:WORD_LSB]: read_value[ERR_W-1:0] = irq_enable_r;
-        REG_TIME_LO[AXI_ADDR_W-1:WORD_LSB]: read_value = sample_count[AXI_DATA_W-1:0];
-        REG_TIME_HI[AXI_ADDR_W-1:WORD_LSB]: read_value = time_hi_r;
-        default: begin
-          if (i_s_axil_araddr[GLOBAL_TOP-1:COUNT_LSB] == REG_COUNT_BASE[GLOBAL_TOP-1:COUNT_LSB])
-            read_value = count[i_s_axil_araddr[COUNT_LSB-1:WORD_LSB]];
-        end
-      endcase
-    end else if (read_access.disc) begin
-      for (int t = 0; t < N_TONES; t++) begin
-        if (i_s_axil_araddr[DISC_TOP-1:BLOCK_LSB] == TONE_IDX_W'(t))
-          read_value = disc_field(disc_shadow_r[t], read_field);
-      end
-    end else if (read_access.tbl_shadow) begin
-      read_value = entry_field(tbl_shadow_r, read_field);
-    end else if (read_access.tbl_live) begin
-      for (int e = 0; e < TABLE_ENTRIES; e++) begin
-        if (i_s_axil_araddr[TBL_TOP-1:BLOCK_LSB] == ENTRY_IDX_W'(e))
-          read_value = entry_field(tbl_live_r[e], read_field);
-      end
-    end else if (read_access.queues) begin
-      if (read_field == F_LEVEL) read_value[QUEUE_LEVEL_W-1:0] = queue_level;
-    end else if (read_access.wave) begin
-      for (int d = 0; d < N_DRIVE; d++) begin
-        for (int w = 0; w < WAVES; w++) begin
-          if (i_s_axil_araddr[WAVE_TOP-1:WAVE_LSB] == CHANNEL_IDX_W'(d) &&
-              i_s_axil_araddr[WAVE_LSB-1:WORD_LSB] == WAVE_IDX_W'(w)) begin
-            read_value[WAVE_START_W-1:0] = wave_r[d][w].start;
-            read_value[WAVE_LEN_LSB+:WAVE_LEN_W] = wave_r[d][w].len_m1;
-          end
-        end
-      end
-    end
+  // Register the read address and its region
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) read_access_r <= '0;
+    else if (read_start) read_access_r <= decode(i_s_axil_araddr);
   end
 
-  assign read_error = !read_access.mapped;
-  assign read_defer = read_access.env;
-  assign read_data  = read_done ? env_data : read_value;
+  always_ff @(posedge i_clk) begin
+    if (read_start) read_addr_r <= i_s_axil_araddr[ENV_TOP-1:WORD_LSB];
+  end
+
+  assign read_global = read_addr_r[GLOBAL_TOP-1:WORD_LSB];
+  assign read_field = read_addr_r[BLOCK_LSB-1:WORD_LSB];
+  assign read_tone = read_addr_r[DISC_TOP-1:BLOCK_LSB];
+  assign read_entry = read_addr_r[TBL_TOP-1:BLOCK_LSB];
+  assign read_channel = read_addr_r[WAVE_TOP-1:WAVE_LSB];
+  assign read_wave = read_addr_r[WAVE_LSB-1:WORD_LSB];
+
+  // Capture the upper time on a TIME_LO read
+  assign sample_count = {i_word, OFFSET_W'(0)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) time_hi_r <= '0;
+    else if (read_select && read_access_r.globals && read_global == GLOBAL_TIME_LO)
+      time_hi_r <= sample_count[SAMPLE_COUNT_W-1:AXI_DATA_W];
+  end
+
+  // Pad the indexed sets to full index range
+  always_comb begin
+    global_words = '0;
+    global_words[GLOBAL_ID] = BLOCK_ID;
+    global_words[GLOBAL_BUILD] = BUILD_VALUE;
+    global_words[GLOBAL_STATUS][2:0] = {i_start_held, i_stopping, i_running};
+    global_words[GLOBAL_ERROR][ERR_W-1:0] = error;
+    global_words[GLOBAL_IRQ_ENABLE][ERR_W-1:0] = irq_enable_r;
+    global_words[GLOBAL_TIME_LO] = sample_count[AXI_DATA_W-1:0];
+    global_words[GLOBAL_TIME_HI] = time_hi_r;
+    global_words[COUNT_FIRST+:COUNTERS] = count;
+    disc_shadow_all = '0;
+    disc_shadow_all[N_TONES-1:0] = disc_shadow_r;
+    queue_level_all = '0;
+    queue_level_all[N_QUEUES-1:0] = i_queue_level;
+    wave_all = '0;
+    wave_all[N_DRIVE-1:0] = wave_r;
+  end
+
+  // Select within each region
+  assign global_value = global_words[read_global];
+  assign disc_value = disc_field(disc_shadow_all[read_tone], read_field);
+  assign shadow_value = entry_field(table_shadow_r, read_field);
+  assign live_value = entry_field(table_live_r[read_entry], read_field);
+  assign level_value = read_field == FIELD_LEVEL ?
+      AXI_DATA_W'(queue_level_all[read_access_r.queue_index]) : '0;
+  assign wave_entry = wave_all[read_channel][read_wave];
+
+  always_comb begin
+    wave_value = '0;
+    wave_value[WAVE_START_W-1:0] = wave_entry.start;
+    wave_value[WAVE_LEN_LSB+:WAVE_LEN_W] = wave_entry.len_m1;
+  end
+
+  // Merge the regions, at most one of which is selected
+  assign read_value = {AXI_DATA_W{read_access_r.globals}} & global_value |
+      {AXI_DATA_W{read_access_r.disc}} & disc_value |
+      {AXI_DATA_W{read_access_r.tbl_shadow}} & shadow_value |
+      {AXI_DATA_W{read_access_r.tbl_live}} & live_value |
+      {AXI_DATA_W{read_access_r.queues}} & level_value |
+      {AXI_DATA_W{read_access_r.wave}} & wave_value;
+
+  assign read_error = !read_access_r.mapped;
+  assign read_defer = read_access_r.env;
+  assign read_data = read_done ? env_data : read_value;
 
   // Control pulses
   a_start_or_stop :
@@ -593,5 +641,23 @@ module etq_regs
   a_push_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_push_valid |-> int'(o_push_queue) < N_QUEUES);
+
+  // Accesses
+  a_read_one_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        read_access_r.globals,
+        read_access_r.disc,
+        read_access_r.tbl_shadow,
+        read_access_r.tbl_live,
+        read_access_r.queues,
+        read_access_r.wave,
+        read_access_r.env
+      }
+  ));
+  a_env_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(env_read && env_write));
+  a_run_stop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_stop |=> !run_stop [* 2]);
 
 endmodule

@@ -33,6 +33,8 @@ module etq_regs_counters
 
   localparam int EVENT_MAX_W = MAX_QUEUES;
   localparam int STEP_W = $clog2(EVENT_MAX_W + 1);
+  localparam int LOW_W = STEP_W;
+  localparam int HIGH_W = AXI_DATA_W - LOW_W;
 
   // Add the bits as a balanced tree
   function automatic logic [STEP_W-1:0] count_ones(input logic [EVENT_MAX_W-1:0] bits);
@@ -44,6 +46,8 @@ module etq_regs_counters
     return partial[0];
   endfunction
 
+  logic [N_DRIVE-1:0] branch_collision_r;
+  logic [N_DRIVE-1:0] collision;
   logic [COUNTERS-1:0][EVENT_MAX_W-1:0] source;
   logic [COUNTERS-1:0][STEP_W-1:0] step_nxt;
   logic [COUNTERS-1:0][STEP_W-1:0] step_r;
@@ -54,13 +58,22 @@ module etq_regs_counters
   logic [COUNTERS-1:0][AXI_DATA_W-1:0] count_r;
   logic irq_r;
 
+  // Align the branch collision with the player's for the same start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) branch_collision_r <= '0;
+    else branch_collision_r <= i_branch_collision;
+  end
+
+  // Count one collision per channel and word
+  assign collision = branch_collision_r | i_player_collision;
+
   // Gather event sources
   always_comb begin
     source = '0;
     source[COUNT_LATE][N_QUEUES-1:0] = i_late;
     source[COUNT_TIMEOUT][N_DRIVE-1:0] = i_timeout;
     source[COUNT_DROP][2*N_TONES-1:0] = i_drop;
-    source[COUNT_COLLISION][2*N_DRIVE-1:0] = {i_player_collision, i_branch_collision};
+    source[COUNT_COLLISION][N_DRIVE-1:0] = collision;
     source[COUNT_OVERLAP][N_TONES-1:0] = i_overlap;
     source[COUNT_ILLEGAL][N_QUEUES-1:0] = i_illegal;
     source[COUNT_ADC_GAP][N_LINES-1:0] = i_adc_gap;
@@ -89,15 +102,24 @@ module etq_regs_counters
   end
 
   // Let a clear win over the registered step, so it drops every event from before the write
-  always_comb begin
-    error_nxt = (error_r | raise) & ~i_error_clear;
-    for (int k = 0; k < COUNTERS; k++) begin
-      logic [AXI_DATA_W:0] sum;
-      sum = {1'b0, count_r[k]} + (AXI_DATA_W + 1)'(step_r[k]);
-      if (i_count_clear[k]) count_nxt[k] = '0;
-      else if (sum[AXI_DATA_W]) count_nxt[k] = '1;
-      else count_nxt[k] = sum[AXI_DATA_W-1:0];
-    end
+  assign error_nxt = (error_r | raise) & ~i_error_clear;
+
+  // Add each step as a short low sum and a high part incremented ahead of its carry. Only
+  // all-ones high bits can overflow, so saturation waits for no full-width carry. A clear wins
+  // here as it does for ERROR.
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_count
+    logic [LOW_W:0] low_sum;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] high_next;
+    logic overflow;
+    logic [AXI_DATA_W-1:0] sum;
+
+    assign low_sum = {1'b0, count_r[k][LOW_W-1:0]} + (LOW_W + 1)'(step_r[k]);
+    assign high = count_r[k][AXI_DATA_W-1:LOW_W];
+    assign high_next = high + HIGH_W'(1);
+    assign overflow = &high && low_sum[LOW_W];
+    assign sum = {low_sum[LOW_W] ? high_next : high, low_sum[LOW_W-1:0]};
+    assign count_nxt[k] = (sum | {AXI_DATA_W{overflow}}) & ~{AXI_DATA_W{i_count_clear[k]}};
   end
 
   always_ff @(posedge i_clk) begin
@@ -118,9 +140,16 @@ module etq_regs_counters
 
   // Counters saturate and never wrap, sticky bits stay until cleared
   for (genvar k = 0; k < COUNTERS; k++) begin : g_count_check
+    logic [AXI_DATA_W:0] full_sum;
+
+    assign full_sum = {1'b0, count_r[k]} + (AXI_DATA_W + 1)'(step_r[k]);
+
     a_saturate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_count_clear[k] |-> count_nxt[k] >= count_r[k]);
+    a_split_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_count_clear[k] |-> count_nxt[k] == (full_sum[AXI_DATA_W] ? '1 : full_sum[AXI_DATA_W-1:0]));
   end
   for (genvar b = 0; b < ERR_W; b++) begin : g_error_check
     a_sticky :

@@ -53,6 +53,8 @@ module etq_regs_env
   logic                                           accepted;
   logic                                           answered;
   logic       [   ENV_WORD_W-1:0]                 rdata;
+  logic       [    MAX_DRIVE-1:0]                 rsp_valid_all;
+  logic       [    MAX_DRIVE-1:0][ENV_WORD_W-1:0] rsp_rdata_all;
 
   assign write_lane = i_write_sample[OFFSET_W-1:0];
   assign commit = i_write && write_lane == OFFSET_W'(STAGED);
@@ -67,17 +69,16 @@ module etq_regs_env
   assign accepted = |(valid_r & i_env_req_ready);
 
   always_comb begin
-    rdata = '0;
-    answered = 1'b0;
-    for (int d = 0; d < N_DRIVE; d++) begin
-      if (channel_r == CHANNEL_IDX_W'(d)) begin
-        rdata = i_env_rsp_rdata[d];
-        answered = i_env_rsp_valid[d];
-      end
-    end
+    rsp_valid_all = '0;
+    rsp_valid_all[N_DRIVE-1:0] = i_env_rsp_valid;
+    rsp_rdata_all = '0;
+    rsp_rdata_all[N_DRIVE-1:0] = i_env_rsp_rdata;
   end
 
-  // Request sequence, one access at a time
+  assign answered = rsp_valid_all[channel_r];
+  assign rdata = rsp_rdata_all[channel_r];
+
+  // Run one request at a time
   always_comb begin
     state_nxt = state_r;
     valid_nxt = valid_r;

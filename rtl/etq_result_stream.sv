@@ -17,8 +17,18 @@ module etq_result_stream
 
   localparam int KEEP_W = RECORD_W / 8;
   localparam int STAGE_DEPTH = 4;
-  localparam int STAGE_PTR_W = $clog2(STAGE_DEPTH);
+  localparam int STAGE_CELLS = STAGE_DEPTH + 1;
+  localparam int STAGE_PTR_W = $clog2(STAGE_CELLS);
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+
+  // Step a pointer around the staging cells
+  function automatic logic [STAGE_PTR_W-1:0] advance(input logic [STAGE_PTR_W-1:0] pointer,
+                                                     input logic [1:0] step);
+    logic [STAGE_PTR_W:0] sum;
+    sum = (STAGE_PTR_W + 1)'(pointer) + (STAGE_PTR_W + 1)'(step);
+    if (sum >= (STAGE_PTR_W + 1)'(STAGE_CELLS)) sum = sum - (STAGE_PTR_W + 1)'(STAGE_CELLS);
+    return sum[STAGE_PTR_W-1:0];
+  endfunction
 
   logic                        load;
   logic        [  N_TONES-1:0] slot_valid_r;
@@ -30,23 +40,26 @@ module etq_result_stream
   assign load = !o_tvalid || i_tready;
 
   for (genvar t = 0; t < N_TONES; t++) begin : g_tone
-    etq_record_t [  STAGE_DEPTH-1:0] stage_r;
-    logic        [  STAGE_PTR_W-1:0] head_r;
-    logic        [  STAGE_PTR_W-1:0] tail_r;
-    logic        [STAGE_COUNT_W-1:0] count_r;
-    logic        [STAGE_COUNT_W-1:0] room;
-    logic                            pop;
-    logic                            swap;
-    etq_record_t [              1:0] lane_record;
-    etq_record_t                     older;
-    etq_record_t                     newer;
-    logic                            older_valid;
-    logic                            newer_valid;
-    logic                            unused_word;
-    logic                            older_lane;
-    logic                            keep_older;
-    logic                            keep_newer;
-    logic        [              1:0] lane_drop;
+    etq_record_t [   STAGE_CELLS-1:0] stage_r;
+    etq_record_t [2**STAGE_PTR_W-1:0] stage_all;
+    logic        [   STAGE_PTR_W-1:0] head_r;
+    logic        [   STAGE_PTR_W-1:0] tail_r;
+    logic        [   STAGE_PTR_W-1:0] next_cell;
+    logic        [ STAGE_COUNT_W-1:0] count_r;
+    logic        [ STAGE_COUNT_W-1:0] room;
+    logic                             pop;
+    logic                             swap;
+    etq_record_t [               1:0] lane_record;
+    etq_record_t                      older;
+    etq_record_t                      newer;
+    logic                             older_valid;
+    logic                             newer_valid;
+    logic                             older_lane;
+    logic                             write_older;
+    logic                             write_newer;
+    logic                             keep_older;
+    logic                             keep_newer;
+    logic        [               1:0] lane_drop;
 
     // Build the records of both lanes
     always_comb begin
@@ -63,8 +76,6 @@ module etq_result_stream
       end
     end
 
-    assign unused_word = ^{i_result[t][0].word, i_result[t][1].word};
-
     // Order the two lanes by close offset, lane 0 first on a tie
     assign swap = i_result[t][0].valid && i_result[t][1].valid &&
         i_result[t][1].offset < i_result[t][0].offset;
@@ -73,6 +84,19 @@ module etq_result_stream
     assign newer_valid = i_result[t][0].valid && i_result[t][1].valid;
     assign older = lane_record[older_lane];
     assign newer = lane_record[!older_lane];
+
+    // Write the two cells at the tail from registered state only. The spare cell keeps
+    // them clear of every staged record, so i_tready decides only which writes are kept.
+    assign next_cell = advance(tail_r, 2'd1);
+    assign write_older = older_valid;
+    assign write_newer = newer_valid && count_r < STAGE_COUNT_W'(STAGE_DEPTH);
+
+    for (genvar c = 0; c < STAGE_CELLS; c++) begin : g_cell
+      always_ff @(posedge i_clk) begin
+        if (write_older && tail_r == STAGE_PTR_W'(c)) stage_r[c] <= older;
+        else if (write_newer && next_cell == STAGE_PTR_W'(c)) stage_r[c] <= newer;
+      end
+    end
 
     // Count the room left after this cycle's load
     assign pop = load && count_r != '0;
@@ -89,40 +113,40 @@ module etq_result_stream
 
     assign drop_nxt[2*t+:2] = lane_drop;
 
-    // Staging FIFO
-    always_ff @(posedge i_clk) begin
-      if (keep_older) stage_r[tail_r] <= older;
-      if (keep_newer) stage_r[tail_r+STAGE_PTR_W'(1)] <= newer;
-    end
-
+    // Advance the staging pointers
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         head_r  <= '0;
         tail_r  <= '0;
         count_r <= '0;
       end else begin
-        head_r <= head_r + STAGE_PTR_W'(pop);
-        tail_r <= tail_r + STAGE_PTR_W'(keep_older) + STAGE_PTR_W'(keep_newer);
+        head_r <= advance(head_r, {1'b0, pop});
+        tail_r <= advance(tail_r, 2'(keep_older) + 2'(keep_newer));
         count_r <= count_r - STAGE_COUNT_W'(pop) + STAGE_COUNT_W'(keep_older) +
             STAGE_COUNT_W'(keep_newer);
       end
     end
 
-    // Transfer slot
+    // Load the transfer slot
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) slot_valid_r[t] <= 1'b0;
       else if (load) slot_valid_r[t] <= count_r != '0;
     end
 
+    always_comb begin
+      stage_all = '0;
+      stage_all[STAGE_CELLS-1:0] = stage_r;
+    end
+
     always_ff @(posedge i_clk) begin
-      if (pop) slot_record_r[t] <= stage_r[head_r];
+      if (pop) slot_record_r[t] <= stage_all[head_r];
     end
 
     assign o_tdata[RECORD_W*t+:RECORD_W] = slot_valid_r[t] ? slot_record_r[t] : '0;
     assign o_tkeep[KEEP_W*t+:KEEP_W] = {KEEP_W{slot_valid_r[t]}};
   end
 
-  // Drops reach the counters one cycle later
+  // Register the drops for the counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) drop_r <= '0;
     else drop_r <= drop_nxt;
@@ -147,6 +171,15 @@ module etq_result_stream
     a_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_tone[t].count_r <= STAGE_COUNT_W'(STAGE_DEPTH));
+    a_pointers_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(g_tone[t].head_r) < STAGE_CELLS && int'(g_tone[t].tail_r) < STAGE_CELLS &&
+        (int'(g_tone[t].head_r) + int'(g_tone[t].count_r) - int'(g_tone[t].tail_r))
+        inside {0, STAGE_CELLS});
+    a_kept_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(g_tone[t].keep_older && !g_tone[t].write_older) &&
+        !(g_tone[t].keep_newer && !g_tone[t].write_newer));
     a_keep_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_tkeep[KEEP_W*t+:KEEP_W] == '0 || o_tkeep[KEEP_W*t+:KEEP_W] == '1);

@@ -2,3 +2,12 @@
 
 // Package constants serve both builds and the testbench, so some are unused in one build
 lint_off -rule UNUSEDPARAM -file "*etq_pkg.sv"
+
+// The register port ignores AXI4-Lite protection on writes
+lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Signal is not used: 'i_s_axil_awprot'"
+// The register port ignores AXI4-Lite protection on reads
+lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Signal is not used: 'i_s_axil_arprot'"
+// WSTRB is ignored, because every write writes the whole register
+lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Signal is not used: 'i_s_axil_wstrb'"
+// Live branch table entries are read-only, so a write to them needs only the mapped bit of its decode
+lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Bits of signal are not used: 'write_access'[8]"
