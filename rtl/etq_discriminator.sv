@@ -12,9 +12,18 @@ module etq_discriminator
 
   localparam int STAGES = RESULT_LATENCY - BOXCAR_LATENCY;
 
-  // Each 24x18 product is split into two 12-bit halves of the input
-  localparam int HALF_W = DISC_IN_W / 2;
-  localparam int PARTIAL_W = COEF_W + HALF_W + 1;
+  // Each 24x18 product is built from the products of the coefficient's two halves and the
+  // input's three slices, the top ones signed. The weighted products of both inputs are
+  // summed in a low and a high part.
+  localparam int COEF_HALF_W = COEF_W / 2;
+  localparam int IN_SLICES = 3;
+  localparam int IN_SLICE_W = DISC_IN_W / IN_SLICES;
+  localparam int PARTIAL_W = COEF_HALF_W + IN_SLICE_W + 2;
+  localparam int PARTS = 2 * IN_SLICES;
+  localparam int TERMS = 2 * PARTS;
+  localparam int LOW_W = PROJ_W / 2;
+  localparam int LOW_SUM_W = LOW_W + $clog2(TERMS);
+  localparam int HIGH_W = PROJ_W - LOW_W;
   localparam int TERM_W = COEF_W + DISC_IN_W;
   localparam logic signed [DISC_IN_W-1:0] IN_MAX = {1'b0, {(DISC_IN_W - 1) {1'b1}}};
   localparam logic signed [DISC_IN_W-1:0] IN_MIN = {1'b1, {(DISC_IN_W - 1) {1'b0}}};
@@ -52,16 +61,16 @@ module etq_discriminator
   logic signed [DISC_IN_W-1:0] in_q;
   logic signed [DISC_IN_W-1:0] in_i_r;
   logic signed [DISC_IN_W-1:0] in_q_r;
-  logic signed [COEF_W-1:0] coef_a_r;
-  logic signed [COEF_W-1:0] coef_b_r;
+  (* keep *) logic signed [COEF_W-1:0] coef_a_r;
+  (* keep *) logic signed [COEF_W-1:0] coef_b_r;
 
   // Projection
-  logic signed [PARTIAL_W-1:0] a_low_r;
-  logic signed [PARTIAL_W-1:0] a_high_r;
-  logic signed [PARTIAL_W-1:0] b_low_r;
-  logic signed [PARTIAL_W-1:0] b_high_r;
-  logic signed [TERM_W-1:0] a_product_r;
-  logic signed [TERM_W-1:0] b_product_r;
+  logic signed [PARTIAL_W-1:0] partial_r[TERMS];
+  logic signed [PROJ_W-1:0] term[TERMS];
+  logic [LOW_SUM_W-1:0] low_sum;
+  logic signed [HIGH_W-1:0] high_sum;
+  logic [LOW_SUM_W-1:0] low_sum_r;
+  logic signed [HIGH_W-1:0] high_sum_r;
   logic signed [PROJ_W-1:0] projection_r;
   logic state_r;
   logic leak_r;
@@ -74,6 +83,24 @@ module etq_discriminator
     return value[ACC_W-1] ? IN_MIN : IN_MAX;
   endfunction
 
+  // Half h of a coefficient or slice j of an input, widened by one bit, with the top one signed
+  function automatic logic signed [COEF_HALF_W:0] coef_half(input logic [COEF_W-1:0] value,
+                                                            input int h);
+    if (h == 1) return {value[COEF_W-1], value[COEF_W-1-:COEF_HALF_W]};
+    return {1'b0, value[COEF_HALF_W-1:0]};
+  endfunction
+
+  function automatic logic signed [IN_SLICE_W:0] in_slice(input logic [DISC_IN_W-1:0] value,
+                                                          input int j);
+    if (j == IN_SLICES - 1) return {value[DISC_IN_W-1], value[DISC_IN_W-1-:IN_SLICE_W]};
+    return {1'b0, value[IN_SLICE_W*j+:IN_SLICE_W]};
+  endfunction
+
+  // Weight of product p, with slice p / 2 of the input and half p % 2 of the coefficient
+  function automatic int part_shift(input int p);
+    return IN_SLICE_W * (p / 2) + COEF_HALF_W * (p % 2);
+  endfunction
+
   always_comb begin
     shift = (i_cfg.shift > SHIFT_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : i_cfg.shift;
     shifted_i = i_result.i >>> shift;
@@ -82,7 +109,7 @@ module etq_discriminator
     in_q = saturate(shifted_q);
   end
 
-  // Valid chain
+  // Shift the valid bits along
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -110,29 +137,44 @@ module etq_discriminator
       thresholds_r[stage] <= thresholds_r[stage-1];
     end
 
-    in_i_r   <= in_i;
-    in_q_r   <= in_q;
+    in_i_r <= in_i;
+    in_q_r <= in_q;
+  end
+
+  // Register the coefficients. Both lanes of a tone load the same ones, and the keep
+  // attribute stops synthesis from joining them, which would double their load.
+  always_ff @(posedge i_clk) begin
     coef_a_r <= i_cfg.coef_a;
     coef_b_r <= i_cfg.coef_b;
   end
 
-  // Multiply the halves, low half unsigned
+  // Multiply the coefficient halves by the input slices
   always_ff @(posedge i_clk) begin
-    a_low_r  <= coef_a_r * $signed({1'b0, in_i_r[HALF_W-1:0]});
-    a_high_r <= coef_a_r * $signed(in_i_r[DISC_IN_W-1:HALF_W]);
-    b_low_r  <= coef_b_r * $signed({1'b0, in_q_r[HALF_W-1:0]});
-    b_high_r <= coef_b_r * $signed(in_q_r[DISC_IN_W-1:HALF_W]);
+    for (int p = 0; p < PARTS; p++) begin
+      partial_r[p] <= coef_half(coef_a_r, p % 2) * in_slice(in_i_r, p / 2);
+      partial_r[PARTS+p] <= coef_half(coef_b_r, p % 2) * in_slice(in_q_r, p / 2);
+    end
   end
 
-  // Join the halves
-  always_ff @(posedge i_clk) begin
-    a_product_r <= (TERM_W'(a_high_r) <<< HALF_W) + TERM_W'(a_low_r);
-    b_product_r <= (TERM_W'(b_high_r) <<< HALF_W) + TERM_W'(b_low_r);
+  // Weight the products, then sum their low and high bits apart
+  always_comb begin
+    low_sum  = '0;
+    high_sum = '0;
+    for (int t = 0; t < TERMS; t++) begin
+      term[t]  = PROJ_W'(partial_r[t]) <<< part_shift(t % PARTS);
+      low_sum  = low_sum + LOW_SUM_W'(term[t][LOW_W-1:0]);
+      high_sum = high_sum + HIGH_W'(term[t] >>> LOW_W);
+    end
   end
 
-  // Sum the projection
   always_ff @(posedge i_clk) begin
-    projection_r <= PROJ_W'(a_product_r) + PROJ_W'(b_product_r);
+    low_sum_r  <= low_sum;
+    high_sum_r <= high_sum;
+  end
+
+  // Join the parts into the projection
+  always_ff @(posedge i_clk) begin
+    projection_r <= (PROJ_W'(high_sum_r) <<< LOW_W) + PROJ_W'(low_sum_r);
   end
 
   // Compare against both thresholds

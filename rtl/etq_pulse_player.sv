@@ -30,8 +30,15 @@ module etq_pulse_player
   localparam int COUNT_W = LEN_W + 1;
   localparam int PAIR_IDX_W = OFFSET_W + 1;
 
-  // Carrier arithmetic, scaled by the NCO amplitude of 2^15 - 1
+  // Carrier arithmetic, scaled by the NCO amplitude of 2^15 - 1. Each product is built from
+  // the products of its operands' bytes, and the difference is summed in a low and a high part.
+  localparam int BYTE_W = SAMPLE_W / 2;
+  localparam int PART_W = 2 * BYTE_W + 1;
+  localparam int PARTS = 4;
   localparam int DIFF_W = PRODUCT_W + 1;
+  localparam int DIFF_LOW_W = 2 * BYTE_W;
+  localparam int DIFF_LOW_SUM_W = DIFF_LOW_W + $clog2(2 * PARTS);
+  localparam int DIFF_HIGH_W = DIFF_W - DIFF_LOW_W;
   localparam int ROUND_SHIFT = 15;
   localparam int ROUNDED_W = DIFF_W - ROUND_SHIFT;
   localparam logic signed [DIFF_W-1:0] ROUND_HALF = DIFF_W'(1) <<< (ROUND_SHIFT - 1);
@@ -51,6 +58,7 @@ module etq_pulse_player
   typedef logic [SAMPLES_PER_WORD-1:0] sample_mask_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [PART_W-1:0] part_t;
 
   // Per-word control from the address stage to the rotator
   typedef struct packed {
@@ -141,9 +149,10 @@ module etq_pulse_player
   row_t                    starting_row_r;
   logic   [     LEN_W-1:0] starting_len_m1_r;
 
-  // Running pulse, as of the word in the address stage. End counts the samples
-  // from sample 0 of that word to the pulse end, left the samples from the
-  // pulse's RAM word for that word on. Read and more flag left above 0 and 8.
+  // Running pulse for the word in the address stage. pulse_end_r counts the samples from
+  // sample 0 of that word to the end of the pulse, and pulse_left_r the samples from the
+  // pulse's RAM word for that word onwards. pulse_read_r is set while pulse_left_r is above 0,
+  // and pulse_more_r while it is above 8.
   logic                    pulse_valid_r;
   logic   [ENV_ADDR_W-1:0] pulse_addr_r;
   logic   [  OFFSET_W-1:0] pulse_offset_r;
@@ -258,21 +267,22 @@ module etq_pulse_player
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pulse_valid_r <= 1'b0;
-      pulse_read_r  <= 1'b0;
-      pulse_more_r  <= 1'b0;
+      pulse_valid_r  <= 1'b0;
+      pulse_addr_r   <= '0;
+      pulse_offset_r <= '0;
+      pulse_end_r    <= '0;
+      pulse_left_r   <= '0;
+      pulse_read_r   <= 1'b0;
+      pulse_more_r   <= 1'b0;
     end else begin
-      pulse_valid_r <= pulse_valid_nxt;
-      pulse_read_r  <= pulse_read_nxt;
-      pulse_more_r  <= pulse_more_nxt;
+      pulse_valid_r  <= pulse_valid_nxt;
+      pulse_addr_r   <= pulse_addr_nxt;
+      pulse_offset_r <= pulse_offset_nxt;
+      pulse_end_r    <= pulse_end_nxt;
+      pulse_left_r   <= pulse_left_nxt;
+      pulse_read_r   <= pulse_read_nxt;
+      pulse_more_r   <= pulse_more_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pulse_addr_r   <= pulse_addr_nxt;
-    pulse_offset_r <= pulse_offset_nxt;
-    pulse_end_r    <= pulse_end_nxt;
-    pulse_left_r   <= pulse_left_nxt;
   end
 
   // Envelope access on a bank that playback leaves free
@@ -420,15 +430,37 @@ module etq_pulse_player
 
   // Carrier, cycles T - 5 to T - 1
 
-  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] carrier_cos;
-  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] carrier_sin;
+  logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] carrier_cos;
+  logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] carrier_sin;
 
-  logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_i_r;
-  logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_q_r;
-  logic signed [SAMPLES_PER_WORD-1:0][   DIFF_W-1:0] diff_r;
+  part_t i_part_r[SAMPLES_PER_WORD][PARTS];
+  part_t q_part_r[SAMPLES_PER_WORD][PARTS];
+  logic [DIFF_LOW_SUM_W-1:0] diff_low_r[SAMPLES_PER_WORD];
+  logic signed [DIFF_HIGH_W-1:0] diff_high_r[SAMPLES_PER_WORD];
   logic signed [SAMPLES_PER_WORD-1:0][ROUNDED_W-1:0] rounded_r;
-  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] sample_r;
-  logic        [     CONV_WORD_W-1:0]                dac_r;
+  logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] sample_r;
+  logic [CONV_WORD_W-1:0] dac_r;
+
+  // Byte b of a sample, widened by one bit, with the high byte signed
+  function automatic logic signed [BYTE_W:0] sample_byte(input logic [SAMPLE_W-1:0] value,
+                                                         input int b);
+    if (b == 1) return {value[SAMPLE_W-1], value[SAMPLE_W-1-:BYTE_W]};
+    return {1'b0, value[BYTE_W-1:0]};
+  endfunction
+
+  // Byte product p of x*s, with byte p / 2 of x and byte p % 2 of s
+  function automatic part_t byte_product(input logic [SAMPLE_W-1:0] x, input logic [SAMPLE_W-1:0] s,
+                                         input int p);
+    return sample_byte(x, p / 2) * sample_byte(s, p % 2);
+  endfunction
+
+  // Byte product p of -x*s. Take -x*s as x*~s + x, and add each byte of x to its
+  // product with the low byte of ~s, so that no stage needs a negation.
+  function automatic part_t negated_byte_product(input logic [SAMPLE_W-1:0] x,
+                                                 input logic [SAMPLE_W-1:0] s, input int p);
+    if (p % 2 == 1) return byte_product(x, ~s, p);
+    return byte_product(x, ~s, p) + part_t'(sample_byte(x, p / 2));
+  endfunction
 
   etq_nco #(
       .ADVANCE(PLAYER_NCO_ADVANCE)
@@ -443,27 +475,47 @@ module etq_pulse_player
       .o_sin      (carrier_sin)
   );
 
-  // Products of word T, with the NCO on word T in cycle T - 5
+  // Multiply word T's envelope bytes by the carrier bytes, with the NCO on word T in cycle
+  // T - 5, and fold the negation of the Q product in
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      product_i_r[k] <= $signed(envelope_late_r[k].i) * $signed(carrier_cos[k]);
-      product_q_r[k] <= $signed(envelope_late_r[k].q) * $signed(carrier_sin[k]);
+      for (int p = 0; p < PARTS; p++) begin
+        i_part_r[k][p] <= byte_product(envelope_late_r[k].i, carrier_cos[k], p);
+        q_part_r[k][p] <= negated_byte_product(envelope_late_r[k].q, carrier_sin[k], p);
+      end
     end
   end
 
+  // Sum the low and the high bits of the weighted byte products apart
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      diff_r[k] <= DIFF_W'($signed(product_i_r[k])) - DIFF_W'($signed(product_q_r[k]));
+      logic [DIFF_LOW_SUM_W-1:0] low;
+      logic signed [DIFF_HIGH_W-1:0] high;
+      low  = '0;
+      high = '0;
+      for (int p = 0; p < PARTS; p++) begin
+        logic signed [DIFF_W-1:0] i_term;
+        logic signed [DIFF_W-1:0] q_term;
+        i_term = DIFF_W'(i_part_r[k][p]) <<< (BYTE_W * (p / 2 + p % 2));
+        q_term = DIFF_W'(q_part_r[k][p]) <<< (BYTE_W * (p / 2 + p % 2));
+        low = low + DIFF_LOW_SUM_W'(i_term[DIFF_LOW_W-1:0]) +
+            DIFF_LOW_SUM_W'(q_term[DIFF_LOW_W-1:0]);
+        high = high + DIFF_HIGH_W'(i_term >>> DIFF_LOW_W) + DIFF_HIGH_W'(q_term >>> DIFF_LOW_W);
+      end
+      diff_low_r[k]  <= low;
+      diff_high_r[k] <= high;
     end
   end
 
-  // Round half up, then saturate
+  // Join the parts of the difference and round half up
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      rounded_r[k] <= ROUNDED_W'(($signed(diff_r[k]) + ROUND_HALF) >>> ROUND_SHIFT);
+      rounded_r[k] <= ROUNDED_W'($signed((DIFF_W'(diff_high_r[k]) <<< DIFF_LOW_W) +
+                                         DIFF_W'(diff_low_r[k]) + ROUND_HALF) >>> ROUND_SHIFT);
     end
   end
 
+  // Saturate to the sample width
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       logic signed [ROUNDED_W-1:0] value;
@@ -474,7 +526,7 @@ module etq_pulse_player
     end
   end
 
-  // DAC port register, zero in reset and from the cycle after the stop cycle
+  // Register the DAC word, zero in reset and from the cycle after the stop cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) dac_r <= '0;
     else if (i_running & ~i_stop) dac_r <= sample_r;

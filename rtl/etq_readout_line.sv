@@ -23,12 +23,11 @@ module etq_readout_line
     output logic          [       TONES-1:0]      o_overlap
 );
 
-
   logic adc_ready_r;
   logic adc_gap_r;
-  logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_word_r;
+  logic adc_take;
 
-  // Ready rises after the first edge out of reset
+  // Raise ready after the first edge out of reset, and flag running cycles without a word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       adc_ready_r <= 1'b0;
@@ -39,20 +38,24 @@ module etq_readout_line
     end
   end
 
-  // Register the port word, zeros when none is offered
-  always_ff @(posedge i_clk) begin
-    adc_word_r <= (i_adc_tvalid && adc_ready_r) ? i_adc_tdata : '0;
-  end
-
+  assign adc_take = i_adc_tvalid && adc_ready_r;
   assign o_adc_tready = adc_ready_r;
   assign o_adc_gap = adc_gap_r;
 
   for (genvar tone = 0; tone < TONES; tone++) begin : g_tone
+    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_word_r;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] cosine;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] sine;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_i;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_q;
     etq_result_t [LANES-1:0] boxcar_result;
+
+    // Register the port word for this tone alone, zeros when none is offered. One register
+    // for all tones is too slow to drive their multipliers, and the keep attribute stops
+    // synthesis from joining the equal copies again.
+    always_ff @(posedge i_clk) begin
+      adc_word_r <= adc_take ? i_adc_tdata : '0;
+    end
 
     etq_nco #(
         .ADVANCE(READOUT_NCO_ADVANCE)
