@@ -32,6 +32,9 @@ module etq_boxcar
   localparam int SUM1_W = PRODUCT_W + 1;
   localparam int SUM2_W = PRODUCT_W + 2;
   localparam int SUM3_W = PRODUCT_W + 3;
+  localparam int SUM_LOW_W = SUM3_W / 2;
+  localparam int SLICES = 3;
+  localparam int SLICE_W = ACC_W / SLICES;
 
   // Control runs in the cycle of its word and meets the products three cycles later
   localparam int NOW = CMD_LEAD - 1;
@@ -55,6 +58,27 @@ module etq_boxcar
     logic                aborted;
     logic [SEQ_W-1:0]    seq;
   } close_info_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]        word;
+    close_info_t             info;
+    logic signed [ACC_W-1:0] i;
+    logic signed [ACC_W-1:0] q;
+  } closed_window_t;
+
+  // Add in two halves and select the upper one by the carry between them, so no carry runs
+  // the whole width. Synthesis built the plain adders of this tree as ripple chains, which
+  // missed the clock.
+  function automatic logic signed [SUM3_W-1:0] add_sums(input logic signed [SUM3_W-1:0] a,
+                                                        input logic signed [SUM3_W-1:0] b);
+    logic [SUM_LOW_W:0] low;
+    logic [SUM3_W-SUM_LOW_W-1:0] high;
+    logic [SUM3_W-SUM_LOW_W-1:0] high_carried;
+    low = {1'b0, a[SUM_LOW_W-1:0]} + {1'b0, b[SUM_LOW_W-1:0]};
+    high = a[SUM3_W-1:SUM_LOW_W] + b[SUM3_W-1:SUM_LOW_W];
+    high_carried = a[SUM3_W-1:SUM_LOW_W] + b[SUM3_W-1:SUM_LOW_W] + 1'b1;
+    return {low[SUM_LOW_W] ? high_carried : high, low[SUM_LOW_W-1:0]};
+  endfunction
 
   if (FIRST_DELAY != PRODUCT_LATENCY + TREE_LEVELS) begin : g_budget_check
     $error("boxcar stages do not add up to BOXCAR_LATENCY");
@@ -108,13 +132,18 @@ module etq_boxcar
 
   // Datapath
   logic signed [PRODUCT_W-1:0] product[PARTS][SAMPLES_PER_WORD];
-  logic signed [PRODUCT_W-1:0] masked[LANES][PARTS][SAMPLES_PER_WORD];
+  logic signed [SUM1_W-1:0] pair_sum[PARTS][PAIRS1];
   logic signed [SUM1_W-1:0] sum1_r[LANES][PARTS][PAIRS1];
   logic signed [SUM2_W-1:0] sum2_r[LANES][PARTS][PAIRS2];
   logic signed [SUM3_W-1:0] sum3_r[LANES][PARTS];
-  logic signed [ACC_W-1:0] acc_r[LANES][PARTS];
+  logic [SLICES-1:0][SLICE_W-1:0] acc_slice_r[LANES][PARTS];
+  logic [SLICES-2:0] acc_carry_r[LANES][PARTS];
+  logic [SLICES-1:0][SLICE_W-1:0] addend[LANES][PARTS];
+  logic [SLICES-1:0][SLICE_W-1:0] slice_sum[LANES][PARTS];
+  logic [SLICES-2:0] slice_carry[LANES][PARTS];
+  logic signed [ACC_W-1:0] acc[LANES][PARTS];
   logic [LANES-1:0] result_valid_r;
-  etq_result_t [LANES-1:0] result_r;
+  closed_window_t result_r[LANES];
 
   // Precompute the span as the command arrives
   always_comb begin
@@ -281,45 +310,81 @@ module etq_boxcar
     end
   end
 
-  // Mask the products per lane
+  // Add each pair of products once for both lanes
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       product[PART_I][sample] = $signed(i_prod_i[sample]);
       product[PART_Q][sample] = $signed(i_prod_q[sample]);
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-          masked[lane][part][sample] = mask_pipe_r[MASK_DELAY-1][lane][sample] ?
-              product[part][sample] : '0;
-        end
+    for (int part = 0; part < PARTS; part++) begin
+      for (int pair = 0; pair < PAIRS1; pair++) begin
+        pair_sum[part][pair] =
+            SUM1_W'(add_sums(SUM3_W'(product[part][2*pair]), SUM3_W'(product[part][2*pair+1])));
       end
     end
   end
 
-  // Sum pairs, one level a stage
+  // Sum pairs, one level a stage, with each lane's mask applied after the first add, so the
+  // mask fan-out does not delay the carry chain
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
         for (int pair = 0; pair < PAIRS1; pair++) begin
-          sum1_r[lane][part][pair] <= SUM1_W'(masked[lane][part][2*pair])
-              + SUM1_W'(masked[lane][part][2*pair+1]);
+          unique case (mask_pipe_r[MASK_DELAY-1][lane][2*pair+:2])
+            2'b11:   sum1_r[lane][part][pair] <= pair_sum[part][pair];
+            2'b01:   sum1_r[lane][part][pair] <= SUM1_W'(product[part][2*pair]);
+            2'b10:   sum1_r[lane][part][pair] <= SUM1_W'(product[part][2*pair+1]);
+            default: sum1_r[lane][part][pair] <= '0;
+          endcase
         end
         for (int pair = 0; pair < PAIRS2; pair++) begin
-          sum2_r[lane][part][pair] <= SUM2_W'(sum1_r[lane][part][2*pair])
-              + SUM2_W'(sum1_r[lane][part][2*pair+1]);
+          sum2_r[lane][part][pair] <= SUM2_W'(
+              add_sums(SUM3_W'(sum1_r[lane][part][2*pair]), SUM3_W'(sum1_r[lane][part][2*pair+1])));
         end
-        sum3_r[lane][part] <= SUM3_W'(sum2_r[lane][part][0]) + SUM3_W'(sum2_r[lane][part][1]);
+        sum3_r[lane][part] <= add_sums(
+            SUM3_W'(sum2_r[lane][part][0]), SUM3_W'(sum2_r[lane][part][1])
+        );
       end
     end
   end
 
-  // Accumulate, restarting on the first word of a window
+  // Accumulate in slices, restarting on the first word of a window. The carry out of a
+  // slice enters the next one a cycle later, so no carry runs more than a slice in a cycle,
+  // and the sum takes the carries still pending on its way to the result.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        logic [SLICES-1:0] carry_in;
+        logic [SLICES-1:0][SLICE_W-1:0] pending;
+        addend[lane][part] = ACC_W'(sum3_r[lane][part]);
+        carry_in = {acc_carry_r[lane][part], 1'b0};
+        for (int slice = 0; slice < SLICES - 1; slice++) begin
+          {slice_carry[lane][part][slice], slice_sum[lane][part][slice]} =
+              (SLICE_W + 1)'(acc_slice_r[lane][part][slice]) +
+              (SLICE_W + 1)'(addend[lane][part][slice]) + (SLICE_W + 1)'(carry_in[slice]);
+        end
+        slice_sum[lane][part][SLICES-1] = acc_slice_r[lane][part][SLICES-1] +
+            addend[lane][part][SLICES-1] + SLICE_W'(carry_in[SLICES-1]);
+
+        pending = '0;
+        for (int slice = 1; slice < SLICES; slice++) begin
+          pending[slice] = SLICE_W'(carry_in[slice]);
+        end
+        acc[lane][part] = acc_slice_r[lane][part] + pending;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int part = 0; part < PARTS; part++) begin
-        acc_r[lane][part] <= (first_pipe_r[FIRST_DELAY-1][lane] ? '0 : acc_r[lane][part])
-            + ACC_W'(sum3_r[lane][part]);
+        if (first_pipe_r[FIRST_DELAY-1][lane]) begin
+          acc_slice_r[lane][part] <= addend[lane][part];
+          acc_carry_r[lane][part] <= '0;
+        end else begin
+          acc_slice_r[lane][part] <= slice_sum[lane][part];
+          acc_carry_r[lane][part] <= slice_carry[lane][part];
+        end
       end
     end
   end
@@ -335,48 +400,30 @@ module etq_boxcar
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      result_r[lane].valid <= 1'b0;
       result_r[lane].word <= tag_pipe_r[CLOSE_DELAY-1];
-      result_r[lane].offset <= info_pipe_r[CLOSE_DELAY-1][lane].last;
-      result_r[lane].seq <= info_pipe_r[CLOSE_DELAY-1][lane].seq;
-      result_r[lane].truncated <= info_pipe_r[CLOSE_DELAY-1][lane].truncated;
-      result_r[lane].aborted <= info_pipe_r[CLOSE_DELAY-1][lane].aborted;
-      result_r[lane].state <= 1'b0;
-      result_r[lane].leak <= 1'b0;
-      result_r[lane].i <= acc_r[lane][PART_I];
-      result_r[lane].q <= acc_r[lane][PART_Q];
+      result_r[lane].info <= info_pipe_r[CLOSE_DELAY-1][lane];
+      result_r[lane].i <= acc[lane][PART_I];
+      result_r[lane].q <= acc[lane][PART_Q];
     end
   end
 
+  // Leave the state and leak bits to the discriminator
   always_comb begin
-    o_result = result_r;
     for (int lane = 0; lane < LANES; lane++) begin
       o_result[lane].valid = result_valid_r[lane];
+      o_result[lane].word = result_r[lane].word;
+      o_result[lane].offset = result_r[lane].info.last;
+      o_result[lane].seq = result_r[lane].info.seq;
+      o_result[lane].truncated = result_r[lane].info.truncated;
+      o_result[lane].aborted = result_r[lane].info.aborted;
+      o_result[lane].state = 1'b0;
+      o_result[lane].leak = 1'b0;
+      o_result[lane].i = result_r[lane].i;
+      o_result[lane].q = result_r[lane].q;
     end
   end
 
   assign o_overlap = overlap_r;
-
-  // Count windows opened and results given
-  logic [31:0] opened_count_r;
-  logic [31:0] result_count_r;
-  logic signed [TAG_W-1:0] command_lead;
-
-  assign command_lead = tag_diff(i_window_cmd.word, i_word[TAG_W-1:0]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      opened_count_r <= '0;
-      result_count_r <= '0;
-    end else begin
-      opened_count_r <= opened_count_r + 32'(opening);
-      result_count_r <= result_count_r + 32'(result_valid_r[0]) + 32'(result_valid_r[1]);
-    end
-  end
-
-  // Commands arrive CMD_LEAD cycles ahead, one a word, only while running
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_window_cmd.valid |-> i_running && !i_stop && (command_lead == TAG_W'(CMD_LEAD)));
 
   // A new window never lands on an open lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) opening |-> !open_r[new_lane]);
@@ -421,11 +468,34 @@ module etq_boxcar
     end
   end
 
+`ifndef SYNTHESIS
+  // Count windows opened and results given, for the checks alone
+  logic [31:0] opened_count_r;
+  logic [31:0] result_count_r;
+  logic signed [TAG_W-1:0] command_lead;
+
+  assign command_lead = tag_diff(i_window_cmd.word, i_word[TAG_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opened_count_r <= '0;
+      result_count_r <= '0;
+    end else begin
+      opened_count_r <= opened_count_r + 32'(opening);
+      result_count_r <= result_count_r + 32'(result_valid_r[0]) + 32'(result_valid_r[1]);
+    end
+  end
+
+  // Commands arrive CMD_LEAD cycles ahead, one a word, only while running
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_window_cmd.valid |-> i_running && !i_stop && (command_lead == TAG_W'(CMD_LEAD)));
+
   // Every opened window has given its result once the stop word has drained
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_count_r <= opened_count_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_stop, BOXCAR_LATENCY + 1
   ) |-> (opened_count_r == result_count_r));
+`endif
 
 endmodule

@@ -108,19 +108,19 @@ module etq_branch
   logic       [    N_DRIVE-1:0]                                  expired;
   logic       [       RV_W-1:0]                                  rv_r;
   logic       [       RV_W-1:0]                                  rv_nxt;
-  logic       [    N_DRIVE-1:0]                                  sat_r;
-  logic       [    N_DRIVE-1:0]                                  sat_nxt;
+  logic       [    N_DRIVE-1:0]                                  satisfied_r;
+  logic       [    N_DRIVE-1:0]                                  satisfied_nxt;
   logic       [    N_DRIVE-1:0]                                  expire_r;
   logic       [    N_DRIVE-1:0]                                  expire_nxt;
-  logic       [    N_DRIVE-1:0][ENTRY_IDX_W-1:0]                 sat_first_r;
-  logic       [    N_DRIVE-1:0][ENTRY_IDX_W-1:0]                 sat_last_r;
+  logic       [    N_DRIVE-1:0][ENTRY_IDX_W-1:0]                 satisfied_first_r;
+  logic       [    N_DRIVE-1:0][ENTRY_IDX_W-1:0]                 satisfied_last_r;
 
   // Table match stage
   entry_set_t                                                    entry_match;
   entry_set_t [    N_DRIVE-1:0]                                  candidate_nxt;
   entry_set_t [    N_DRIVE-1:0]                                  match_candidate_r;
-  logic       [    N_DRIVE-1:0]                                  match_sat_r;
-  logic       [    N_DRIVE-1:0]                                  match_sat_nxt;
+  logic       [    N_DRIVE-1:0]                                  match_satisfied_r;
+  logic       [    N_DRIVE-1:0]                                  match_satisfied_nxt;
   logic       [    N_DRIVE-1:0]                                  match_expire_r;
   logic       [    N_DRIVE-1:0]                                  match_expire_nxt;
   entry_set_t [    N_DRIVE-1:0]                                  match_enable_r;
@@ -179,13 +179,21 @@ module etq_branch
   // Words T and D are held advanced by RESULT_LATENCY, so they compare directly
   // with the timebase word in which the results of T and D arrive.
   always_ff @(posedge i_clk) begin
-    for (int d = 0; d < N_DRIVE; d++) begin
-      if (wait_valid_r[d]) begin
-        arm_begin_r[d]    <= wait_word_r[d] + tag_t'(RESULT_LATENCY);
-        arm_deadline_r[d] <= wait_word_r[d] + tag_t'(wait_span_r[d]);
-        arm_offset_r[d]   <= wait_offset_r[d];
-        arm_first_r[d]    <= wait_first_r[d];
-        arm_last_r[d]     <= wait_last_r[d];
+    if (!i_rst_n) begin
+      arm_begin_r    <= '0;
+      arm_deadline_r <= '0;
+      arm_offset_r   <= '0;
+      arm_first_r    <= '0;
+      arm_last_r     <= '0;
+    end else begin
+      for (int d = 0; d < N_DRIVE; d++) begin
+        if (wait_valid_r[d]) begin
+          arm_begin_r[d]    <= wait_word_r[d] + tag_t'(RESULT_LATENCY);
+          arm_deadline_r[d] <= wait_word_r[d] + tag_t'(wait_span_r[d]);
+          arm_offset_r[d]   <= wait_offset_r[d];
+          arm_first_r[d]    <= wait_first_r[d];
+          arm_last_r[d]     <= wait_last_r[d];
+        end
       end
     end
   end
@@ -307,25 +315,25 @@ module etq_branch
 
   // Raise arm events
   always_comb begin
-    sat_nxt    = satisfied & ~{N_DRIVE{i_stop}};
+    satisfied_nxt    = satisfied & ~{N_DRIVE{i_stop}};
     expire_nxt = expired & ~{N_DRIVE{i_stop}};
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rv_r     <= '0;
-      sat_r    <= '0;
-      expire_r <= '0;
+      rv_r        <= '0;
+      satisfied_r <= '0;
+      expire_r    <= '0;
     end else begin
-      rv_r     <= rv_nxt;
-      sat_r    <= sat_nxt;
-      expire_r <= expire_nxt;
+      rv_r        <= rv_nxt;
+      satisfied_r <= satisfied_nxt;
+      expire_r    <= expire_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sat_first_r <= arm_first_r;
-    sat_last_r  <= arm_last_r;
+    satisfied_first_r <= arm_first_r;
+    satisfied_last_r  <= arm_last_r;
   end
 
   // Match every entry on the vector after the satisfying word
@@ -335,20 +343,20 @@ module etq_branch
     end
     for (int d = 0; d < N_DRIVE; d++) begin
       for (int e = 0; e < TABLE_ENTRIES; e++) begin
-        candidate_nxt[d][e] = entry_match[e] && (ENTRY_IDX_W'(e) >= sat_first_r[d]) &&
-            (ENTRY_IDX_W'(e) <= sat_last_r[d]);
+        candidate_nxt[d][e] = entry_match[e] && (ENTRY_IDX_W'(e) >= satisfied_first_r[d]) &&
+            (ENTRY_IDX_W'(e) <= satisfied_last_r[d]);
       end
     end
-    match_sat_nxt    = sat_r & ~{N_DRIVE{i_stop}};
+    match_satisfied_nxt    = satisfied_r & ~{N_DRIVE{i_stop}};
     match_expire_nxt = expire_r & ~{N_DRIVE{i_stop}};
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      match_sat_r    <= '0;
+      match_satisfied_r    <= '0;
       match_expire_r <= '0;
     end else begin
-      match_sat_r    <= match_sat_nxt;
+      match_satisfied_r    <= match_satisfied_nxt;
       match_expire_r <= match_expire_nxt;
     end
   end
@@ -357,7 +365,7 @@ module etq_branch
   // Every entry's action is copied with its match, so a commit between the
   // match and the pick can never pair one entry's match with another action.
   always_ff @(posedge i_clk) begin
-    if (|sat_r) begin
+    if (|satisfied_r) begin
       match_candidate_r <= candidate_nxt;
       for (int c = 0; c < N_DRIVE; c++) begin
         for (int e = 0; e < TABLE_ENTRIES; e++) begin
@@ -373,7 +381,7 @@ module etq_branch
   // Pick the first match in each arm's range
   always_comb begin
     for (int d = 0; d < N_DRIVE; d++) begin
-      winner[d]         = lowest_entry(match_candidate_r[d]) & {TABLE_ENTRIES{match_sat_r[d]}};
+      winner[d] = lowest_entry(match_candidate_r[d]) & {TABLE_ENTRIES{match_satisfied_r[d]}};
       pick_taken_nxt[d] = (|winner[d]) && !i_stop;
       for (int c = 0; c < N_DRIVE; c++) begin
         pick_enable_nxt[d][c] = |(winner[d] & match_enable_r[c]);
@@ -382,7 +390,7 @@ module etq_branch
         end
       end
     end
-    pick_done_nxt   = (match_sat_r | match_expire_r) & ~{N_DRIVE{i_stop}};
+    pick_done_nxt   = (match_satisfied_r | match_expire_r) & ~{N_DRIVE{i_stop}};
     pick_expire_nxt = match_expire_r & ~{N_DRIVE{i_stop}};
   end
 
@@ -460,7 +468,33 @@ module etq_branch
 
   assign o_collision = handoff.collision;
 
-  // Checks
+  if (HOLD_STAGES < 1) begin : g_budget_check
+    $error("branch decision stages exceed the hand-off budget");
+  end
+
+  for (genvar t = 0; t < N_TONES; t++) begin : g_result_check
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      // Results arrive a fixed time after their close word
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_result[t][l].valid |-> i_result[t][l].word == word_tag - tag_t'(RESULT_LATENCY));
+    end
+  end
+
+  for (genvar c = 0; c < N_DRIVE; c++) begin : g_collision_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_collision[c] |-> o_fb_start[c].valid);
+  end
+
+  for (genvar d = 0; d < N_DRIVE; d++) begin : g_timeout_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout[d] |-> o_outcome[d].valid);
+  end
+
+  // Nothing leaves after a stop
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stop |=> o_outcome == '0 && o_fb_start == '0 && o_collision == '0);
+
+`ifndef SYNTHESIS
+  // Outcomes owed to each drive queue, for the checks alone
   logic [        N_DRIVE-1:0]              owed_r;
   tag_t [        N_DRIVE-1:0]              owed_word_r;
   tag_t [        N_DRIVE-1:0]              owed_deadline_r;
@@ -474,6 +508,7 @@ module etq_branch
   tag_t [        N_DRIVE-1:0]              past_word;
   tag_t [        N_DRIVE-1:0]              before_deadline;
 
+  // Track owed outcomes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
@@ -524,18 +559,6 @@ module etq_branch
     end
   end
 
-  if (HOLD_STAGES < 1) begin : g_budget_check
-    $error("branch decision stages exceed the hand-off budget");
-  end
-
-  for (genvar t = 0; t < N_TONES; t++) begin : g_result_check
-    for (genvar l = 0; l < LANES; l++) begin : g_lane
-      // Results arrive a fixed time after their close word
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_result[t][l].valid |-> i_result[t][l].word == word_tag - tag_t'(RESULT_LATENCY));
-    end
-  end
-
   for (genvar d = 0; d < N_DRIVE; d++) begin : g_arm_check
     // Waits arrive CMD_LEAD ahead, on a channel whose last outcome has left
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -556,20 +579,13 @@ module etq_branch
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_outcome[d].valid && !o_outcome[d].timeout && owed_mask_r[d] != '0 |->
         !past_word[d][TAG_W-1] && masked_hit_r[DECISION_CYCLES-1][d]);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout[d] |-> o_outcome[d].valid);
   end
 
+  // Starts only beside a taken outcome, on sample 0
   for (genvar c = 0; c < N_DRIVE; c++) begin : g_start_check
-    // Starts only beside a taken outcome, on sample 0
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fb_start[c].valid |-> (|taken_outcome) && o_fb_start[c].offset == '0);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_collision[c] |-> o_fb_start[c].valid);
   end
-
-  // Nothing leaves after a stop
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_stop |=> o_outcome == '0 && o_fb_start == '0 && o_collision == '0);
+`endif
 
 endmodule

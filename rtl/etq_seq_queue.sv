@@ -4,7 +4,7 @@ module etq_seq_queue
   import etq_pkg::*;
 #(
     parameter  bit DRIVE  = 1'b0,
-    localparam int NEAR_W = 6,
+    parameter  int NEAR_W,
     localparam int HIGH_W = WORD_COUNT_W - NEAR_W
 ) (
     input  logic                              i_clk,
@@ -17,7 +17,7 @@ module etq_seq_queue
     input  logic          [ WORD_COUNT_W-1:0] i_word_next,
     input  logic          [       HIGH_W-1:0] i_word_next_high_plus,
     input  logic          [        TAG_W-1:0] i_word_lead,
-    // Pushes
+    // Pushes, with the instruction registered one cycle after the valid
     input  logic                              i_push_valid,
     input  etq_instr_t                        i_push_instr,
     input  logic                              i_clear,
@@ -58,6 +58,11 @@ module etq_seq_queue
 
   localparam logic [POS_W-1:0] FULL_LEVEL = POS_W'(QUEUE_DEPTH);
 
+  // Buffers that can issue, the main one and the skip continuation
+  localparam int MAIN = 0;
+  localparam int ALT = 1;
+  localparam int BUFFERS = 2;
+
   typedef struct packed {
     logic [WORD_COUNT_W-1:0] word;
     logic [OFFSET_W-1:0]     offset;
@@ -73,6 +78,16 @@ module etq_seq_queue
     logic at_lead;
     logic late;
   } reach_t;
+
+  // First instruction of a buffer, as it would issue
+  typedef struct packed {
+    logic                ready;
+    logic                legal;
+    logic                duplicate;
+    logic                wait_kind;
+    reach_t              reach;
+    logic [TAG_BITS-1:0] tag;
+  } front_t;
 
   typedef struct packed {
     logic [KINDS-1:0]     kind;
@@ -169,9 +184,9 @@ module etq_seq_queue
   logic       [        POS_W-1:0] tail_nxt;
   logic       [        POS_W-1:0] head_r;
   logic       [        POS_W-1:0] head_nxt;
-  logic       [        POS_W-1:0] head_issue;
   logic       [        POS_W-1:0] level;
   logic                           push;
+  logic                           skip_debt;
 
   // Main head buffer
   slot_t                          main_slot_r       [        SLOTS];
@@ -184,8 +199,10 @@ module etq_seq_queue
   logic       [        POS_W-1:0] main_fetch_nxt;
   logic                           main_inflight_r;
   logic                           main_inflight_nxt;
+  logic       [        POS_W-1:0] main_target_r;
+  logic       [        POS_W-1:0] main_target_nxt;
 
-  // Alternate head buffer, the continuation after a taken skip
+  // Alternate head buffer, the skip continuation of a wait
   slot_t                          alt_slot_r        [    ALT_SLOTS];
   slot_t                          alt_slot_nxt      [    ALT_SLOTS];
   reach_t                         alt_reach_r;
@@ -198,6 +215,8 @@ module etq_seq_queue
   logic       [        POS_W-1:0] alt_fetch_nxt;
   logic                           alt_inflight_r;
   logic                           alt_inflight_nxt;
+  logic       [        POS_W-1:0] alt_target_r;
+  logic       [        POS_W-1:0] alt_target_nxt;
   logic                           keep_alt;
 
   // Wait state
@@ -209,38 +228,59 @@ module etq_seq_queue
   logic                           blocked;
   logic                           use_alt;
 
+  // First instructions of both buffers
+  slot_t                          front_slot        [      BUFFERS];
+  reach_t                         front_reach       [      BUFFERS];
+  logic       [      COUNT_W-1:0] front_count       [      BUFFERS];
+  front_t                         front             [      BUFFERS];
+
   // Buffer that issues in this cycle
   slot_t                          live_slot         [        SLOTS];
-  reach_t                         live_reach;
+  front_t                         live;
   logic       [      COUNT_W-1:0] live_count;
   logic       [        POS_W-1:0] live_fetch;
+  logic       [        POS_W-1:0] live_fetch_next;
   logic       [        POS_W-1:0] live_head;
+  logic       [        POS_W-1:0] live_head_next;
+  logic       [        POS_W-1:0] live_target;
+  logic       [        POS_W-1:0] second_target;
   logic                           live_inflight;
   reach_t                         first_reach;
   reach_t                         second_reach;
+  reach_t                         main_first_reach;
+  reach_t                         main_second_reach;
   reach_t                         alt_first_reach;
+  reach_t                         alt_second_reach;
+
+  // RAM write, one cycle behind the push
+  logic                           write_r;
+  logic       [       ADDR_W-1:0] write_addr_r;
 
   // RAM read
   etq_instr_t                     ram_rdata;
   slot_t                          read_slot;
   reach_t                         read_reach;
+  logic       [        POS_W-1:0] read_target;
+  logic       [        POS_W-1:0] read_target_next;
+  logic                           main_room;
+  logic                           alt_room;
+  logic                           main_fetchable;
+  logic                           alt_fetchable;
   logic                           want_main;
   logic                           want_alt;
   logic                           read;
   logic       [        POS_W-1:0] read_position;
   logic                           read_written;
+  logic                           forward;
+  logic                           forward_r;
 
   // Issue
-  slot_t                          issue_slot;
   logic                           flush;
   logic                           issue;
-  logic                           legal;
-  logic                           duplicate;
   logic                           accept;
   logic                           bypass;
   logic                           insert;
   logic                           wait_start;
-  logic       [     TAG_BITS-1:0] tag;
 
   // Pending commands
   logic       [PENDING_DEPTH-1:0] pending_valid_r;
@@ -258,66 +298,108 @@ module etq_seq_queue
   logic                           illegal_r;
 
   // Select the continuation on the outcome cycle
-  assign resume  = waiting_r && i_outcome.valid;
+  assign resume = waiting_r && i_outcome.valid;
   assign blocked = waiting_r && !i_outcome.valid;
   assign use_alt = DRIVE && resume && i_outcome.taken && !i_outcome.timeout && (skip_r != '0);
+
+  // Decide issue for both buffers ahead of the outcome, so the outcome only selects
+  assign pending_full = &pending_valid_r;
+
+  always_comb begin
+    front_slot[MAIN]  = main_slot_r[0];
+    front_slot[ALT]   = alt_slot_r[0];
+    front_reach[MAIN] = main_reach_r;
+    front_reach[ALT]  = alt_reach_r;
+    front_count[MAIN] = main_count_r;
+    front_count[ALT]  = alt_count_r;
+    for (int b = 0; b < BUFFERS; b++) begin
+      front[b].ready = (front_count[b] != '0) && front_reach[b].due && !pending_full;
+      front[b].legal = |front_slot[b].kind;
+      front[b].wait_kind = front_slot[b].kind[KIND_WAIT];
+      front[b].reach = front_reach[b];
+      front[b].tag = front_reach[b].late ? i_word_lead[TAG_BITS-1:0] :
+          front_slot[b].word[TAG_BITS-1:0];
+
+      // Drop a second command of one kind for one word
+      front[b].duplicate = 1'b0;
+      for (int i = 0; i < PENDING_DEPTH; i++) begin
+        front[b].duplicate = front[b].duplicate || (pending_valid_r[i] &&
+            (|(pending_r[i].kind & front_slot[b].kind)) && (pending_r[i].tag == front[b].tag));
+      end
+    end
+  end
+
+  // Select the positions of the live buffer, each computed from registers
+  always_comb begin
+    main_room      = (SUM_W'(main_count_r) + SUM_W'(main_inflight_r)) < SUM_W'(SLOTS);
+    alt_room       = (SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) < SUM_W'(ALT_SLOTS);
+    main_fetchable = earlier(main_fetch_r, tail_r);
+    alt_fetchable  = earlier(alt_fetch_r, tail_r);
+    if (use_alt) begin
+      live_fetch_next = alt_fetch_r + 1'b1;
+      live_head_next  = alt_head_r + 1'b1;
+      second_target   = alt_head_r + POS_W'(2) + POS_W'(alt_slot_r[1].skip);
+      skip_debt       = earlier(tail_r, alt_head_r);
+      // The alternate buffer holds at most two, so it has room as the main one
+      want_main       = alt_fetchable;
+    end else begin
+      live_fetch_next = main_fetch_r + 1'b1;
+      live_head_next  = head_r + 1'b1;
+      second_target   = head_r + POS_W'(2) + POS_W'(main_slot_r[1].skip);
+      skip_debt       = earlier(tail_r, head_r);
+      want_main       = main_room && main_fetchable;
+    end
+  end
 
   always_comb begin
     live_slot[0]  = use_alt ? alt_slot_r[0] : main_slot_r[0];
     live_slot[1]  = use_alt ? alt_slot_r[1] : main_slot_r[1];
     live_slot[2]  = main_slot_r[2];
-    live_reach    = use_alt ? alt_reach_r : main_reach_r;
+    live          = use_alt ? front[ALT] : front[MAIN];
     live_count    = use_alt ? alt_count_r : main_count_r;
     live_fetch    = use_alt ? alt_fetch_r : main_fetch_r;
     live_head     = use_alt ? alt_head_r : head_r;
+    live_target   = use_alt ? alt_target_r : main_target_r;
     live_inflight = use_alt ? alt_inflight_r : main_inflight_r;
   end
 
-  // Compute flags for the next cycle
-  assign read_slot = decode(ram_rdata);
-  assign read_reach = reach(read_slot.word, i_word_next, i_word_next_high_plus, i_running);
-  assign first_reach = reach(live_slot[0].word, i_word_next, i_word_next_high_plus, i_running);
-  assign second_reach = reach(live_slot[1].word, i_word_next, i_word_next_high_plus, i_running);
-  assign alt_first_reach = reach(alt_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
+  // Compute flags for the next cycle, for both buffers ahead of the outcome
+  assign read_slot = decode(forward_r ? i_push_instr : ram_rdata);
 
-  // Decide issue
-  assign issue_slot = live_slot[0];
-  assign flush = i_stop || i_clear;
-  assign pending_full = &pending_valid_r;
-  // A clear discards the head before it can issue
-  assign issue = (live_count != '0) && !blocked && !i_clear && i_issue_enable && live_reach.due &&
-      !pending_full;
-  assign legal = |issue_slot.kind;
-  assign tag = live_reach.late ? i_word_lead[TAG_BITS-1:0] : issue_slot.word[TAG_BITS-1:0];
-
-  // Drop a second command of one kind for one word
   always_comb begin
-    duplicate = 1'b0;
-    for (int i = 0; i < PENDING_DEPTH; i++) begin
-      if (pending_valid_r[i] && (|(pending_r[i].kind & issue_slot.kind)) && (pending_r[i].tag == tag)) begin
-        duplicate = 1'b1;
-      end
-    end
+    read_reach        = reach(read_slot.word, i_word_next, i_word_next_high_plus, i_running);
+    main_first_reach  = reach(main_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
+    main_second_reach = reach(main_slot_r[1].word, i_word_next, i_word_next_high_plus, i_running);
+    alt_first_reach   = reach(alt_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
+    alt_second_reach  = reach(alt_slot_r[1].word, i_word_next, i_word_next_high_plus, i_running);
+    first_reach       = use_alt ? alt_first_reach : main_first_reach;
+    second_reach      = use_alt ? alt_second_reach : main_second_reach;
   end
 
-  assign accept     = issue && legal && !duplicate;
-  assign bypass     = accept && live_reach.at_lead && i_dispatch_enable;
-  assign insert     = accept && !bypass;
-  assign wait_start = accept && issue_slot.kind[KIND_WAIT];
+  assign read_target = live_head + 1'b1 + POS_W'(read_slot.skip);
+  assign read_target_next = live_head + POS_W'(2) + POS_W'(read_slot.skip);
+
+  // Decide issue
+  // A clear discards the head before it can issue.
+  assign flush = i_stop || i_clear;
+  assign issue = live.ready && !blocked && !i_clear && i_issue_enable;
+  assign accept = issue && live.legal && !live.duplicate;
+  assign bypass = accept && live.reach.at_lead && i_dispatch_enable;
+  assign insert = accept && !bypass;
+  assign wait_start = accept && live.wait_kind;
 
   // Advance positions
-  assign level      = tail_r - head_r;
-  assign o_full     = level == FULL_LEVEL;
-  assign o_level    = level[POS_W-1] ? '0 : level[QUEUE_LEVEL_W-1:0];
-  assign push       = i_push_valid && !o_full;
-  assign tail_nxt   = tail_r + POS_W'(push);
-  assign head_issue = live_head + POS_W'(issue);
+  assign level = tail_r - head_r;
+  assign o_full = level == FULL_LEVEL;
+  assign o_level = level[POS_W-1] ? '0 : level[QUEUE_LEVEL_W-1:0];
+  assign push = i_push_valid && !o_full;
+  assign tail_nxt = tail_r + POS_W'(push);
 
   // Discard unissued instructions, but a clear keeps skip debt
   always_comb begin
-    if (i_stop) head_nxt = tail_r;
-    else if (i_clear && !earlier(tail_r, head_issue)) head_nxt = tail_r;
-    else head_nxt = head_issue;
+    if (i_stop || (i_clear && !skip_debt)) head_nxt = tail_r;
+    else if (issue) head_nxt = live_head_next;
+    else head_nxt = live_head;
   end
 
   // Track the wait
@@ -329,36 +411,48 @@ module etq_seq_queue
       skip_nxt    = '0;
     end else if (wait_start) begin
       waiting_nxt = 1'b1;
-      skip_nxt    = issue_slot.skip;
+      skip_nxt    = live_slot[0].skip;
     end else if (resume) begin
       waiting_nxt = 1'b0;
     end
   end
 
-  // Place the skip continuation from registers, not from the issue decision. A waiting
-  // queue has no skip debt, so a clear always moves its head to the tail.
+  // Place the skip continuation from the registered target. A waiting queue has no
+  // skip debt, so a clear always moves its head to the tail.
   always_comb begin
-    if (wait_start) alt_head_nxt = (i_clear ? tail_r : live_head + 1'b1) + POS_W'(issue_slot.skip);
+    if (wait_start) alt_head_nxt = live_target;
     else if (i_clear) alt_head_nxt = tail_r + POS_W'(skip_r);
     else alt_head_nxt = alt_head_r;
   end
 
   // Prefetch, sharing one read when both streams want the same position
+  // While the alternate stream fetches, the queue is blocked and the main buffer is live.
   always_comb begin
-    want_main = ((SUM_W'(live_count) + SUM_W'(live_inflight)) < SUM_W'(SLOTS)) &&
-        earlier(live_fetch, tail_r);
-    want_alt = DRIVE && blocked && (skip_r != '0) &&
-        ((SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) < SUM_W'(ALT_SLOTS)) &&
-        earlier(alt_fetch_r, tail_r);
+    want_alt = DRIVE && blocked && (skip_r != '0) && alt_room && alt_fetchable;
     read = (want_main || want_alt) && !flush;
     read_position = (DRIVE && !want_main) ? alt_fetch_r : live_fetch;
     main_inflight_nxt = read && want_main;
-    alt_inflight_nxt = read && want_alt && (!want_main || (alt_fetch_r == live_fetch));
-    main_fetch_nxt = flush ? head_nxt : live_fetch + POS_W'(main_inflight_nxt);
-    alt_fetch_nxt = (flush || wait_start) ? alt_head_nxt : alt_fetch_r + POS_W'(alt_inflight_nxt);
+    alt_inflight_nxt = read && want_alt && (!want_main || (alt_fetch_r == main_fetch_r));
+    if (flush) main_fetch_nxt = head_nxt;
+    else if (main_inflight_nxt) main_fetch_nxt = live_fetch_next;
+    else main_fetch_nxt = live_fetch;
+    if (flush || wait_start) alt_fetch_nxt = alt_head_nxt;
+    else if (alt_inflight_nxt) alt_fetch_nxt = alt_fetch_r + 1'b1;
+    else alt_fetch_nxt = alt_fetch_r;
   end
 
   assign read_written = earlier(read_position, tail_r) && !earlier(read_position, head_r);
+
+  // Take an instruction pushed in the previous cycle from the push register, because the
+  // RAM writes it only at the end of this cycle
+  always_comb begin
+    logic main_forward;
+    logic alt_forward;
+    main_forward = write_r && (main_fetch_r[ADDR_W-1:0] == write_addr_r);
+    alt_forward  = write_r && (alt_fetch_r[ADDR_W-1:0] == write_addr_r);
+    if ((DRIVE && !want_main) || use_alt) forward = read && alt_forward;
+    else forward = read && main_forward;
+  end
 
   // Shift the issuing buffer into the main one
   always_comb begin
@@ -366,7 +460,7 @@ module etq_seq_queue
     logic [COUNT_W-1:0] count;
     main_slot_nxt = live_slot;
     count         = live_count;
-    fill          = use_alt ? alt_inflight_r : main_inflight_r;
+    fill          = live_inflight;
     if (issue) begin
       main_slot_nxt[0] = live_slot[1];
       main_slot_nxt[1] = live_slot[2];
@@ -378,8 +472,14 @@ module etq_seq_queue
     end
     main_count_nxt = flush ? '0 : count;
 
-    if (issue) main_reach_nxt = (live_count >= COUNT_W'(2)) ? second_reach : read_reach;
-    else main_reach_nxt = (live_count != '0) ? first_reach : read_reach;
+    // Carry the flags and the skip target (head + 1 + skip) of the first instruction
+    if (issue) begin
+      main_reach_nxt  = (live_count >= COUNT_W'(2)) ? second_reach : read_reach;
+      main_target_nxt = (live_count >= COUNT_W'(2)) ? second_target : read_target_next;
+    end else begin
+      main_reach_nxt  = (live_count != '0) ? first_reach : read_reach;
+      main_target_nxt = (live_count != '0) ? live_target : read_target;
+    end
   end
 
   // Fill the alternate buffer while blocked
@@ -390,6 +490,11 @@ module etq_seq_queue
     if (DRIVE && alt_inflight_r) alt_slot_nxt[alt_count_r[0]] = read_slot;
     alt_count_nxt = keep_alt ? alt_count_r + COUNT_W'(alt_inflight_r) : '0;
     alt_reach_nxt = (alt_count_r != '0) ? alt_first_reach : read_reach;
+    if (alt_inflight_r && (alt_count_r == '0)) begin
+      alt_target_nxt = alt_head_r + 1'b1 + POS_W'(read_slot.skip);
+    end else begin
+      alt_target_nxt = alt_target_r;
+    end
   end
 
   // Load commands due next cycle and retire their entries
@@ -398,7 +503,8 @@ module etq_seq_queue
     found = 1'b0;
     free  = '0;
     for (int i = 0; i < PENDING_DEPTH; i++) begin
-      hit[i] = pending_valid_r[i] && i_dispatch_enable && (pending_r[i].tag == i_word_lead[TAG_BITS-1:0]);
+      hit[i] = pending_valid_r[i] && i_dispatch_enable &&
+          (pending_r[i].tag == i_word_lead[TAG_BITS-1:0]);
       if (!pending_valid_r[i] && !found) begin
         free[i] = 1'b1;
         found   = 1'b1;
@@ -421,31 +527,37 @@ module etq_seq_queue
           if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | pending_r[i].tone_mask;
         end
       end
-      if (bypass && issue_slot.kind[k]) begin
+      if (bypass && live_slot[0].kind[k]) begin
         cmd_nxt[k].valid  = 1'b1;
-        cmd_nxt[k].offset = cmd_nxt[k].offset | issue_slot.offset;
-        cmd_nxt[k].arg    = cmd_nxt[k].arg | issue_slot.arg;
-        if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | issue_slot.tone_mask;
+        cmd_nxt[k].offset = cmd_nxt[k].offset | live_slot[0].offset;
+        cmd_nxt[k].arg    = cmd_nxt[k].arg | live_slot[0].arg;
+        if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | live_slot[0].tone_mask;
       end
       if (cmd_nxt[k].valid) cmd_nxt[k].word = i_word_lead[TAG_W-1:0];
       if (i_stop) cmd_nxt[k] = '0;
     end
   end
 
-  // Control state
+  // Register the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_r          <= '0;
       head_r          <= '0;
+      main_reach_r    <= '0;
       main_count_r    <= '0;
       main_fetch_r    <= '0;
       main_inflight_r <= 1'b0;
+      main_target_r   <= '0;
+      alt_reach_r     <= '0;
       alt_count_r     <= '0;
       alt_head_r      <= '0;
       alt_fetch_r     <= '0;
       alt_inflight_r  <= 1'b0;
+      alt_target_r    <= '0;
       waiting_r       <= 1'b0;
       skip_r          <= '0;
+      write_r         <= 1'b0;
+      forward_r       <= 1'b0;
       pending_valid_r <= '0;
       late_r          <= 1'b0;
       illegal_r       <= 1'b0;
@@ -453,36 +565,41 @@ module etq_seq_queue
     end else begin
       tail_r          <= tail_nxt;
       head_r          <= head_nxt;
+      main_reach_r    <= main_reach_nxt;
       main_count_r    <= main_count_nxt;
       main_fetch_r    <= main_fetch_nxt;
       main_inflight_r <= main_inflight_nxt;
+      main_target_r   <= main_target_nxt;
+      alt_reach_r     <= alt_reach_nxt;
       alt_count_r     <= alt_count_nxt;
       alt_head_r      <= alt_head_nxt;
       alt_fetch_r     <= alt_fetch_nxt;
       alt_inflight_r  <= alt_inflight_nxt;
+      alt_target_r    <= alt_target_nxt;
       waiting_r       <= waiting_nxt;
       skip_r          <= skip_nxt;
+      write_r         <= push;
+      forward_r       <= forward;
       pending_valid_r <= pending_valid_nxt;
-      late_r          <= issue && legal && live_reach.late;
-      illegal_r       <= issue && (!legal || duplicate);
+      late_r          <= issue && live.legal && live.reach.late;
+      illegal_r       <= issue && (!live.legal || live.duplicate);
       for (int k = 0; k < KINDS; k++) cmd_r[k] <= cmd_nxt[k];
     end
   end
 
-  // Buffered instructions, qualified by the counts and valid bits
+  // Register the buffered data, which the counts and valid bits qualify
   always_ff @(posedge i_clk) begin
     main_slot_r  <= main_slot_nxt;
-    main_reach_r <= main_reach_nxt;
     alt_slot_r   <= alt_slot_nxt;
-    alt_reach_r  <= alt_reach_nxt;
     wait_mask_r  <= wait_mask_nxt;
+    write_addr_r <= tail_r[ADDR_W-1:0];
     for (int i = 0; i < PENDING_DEPTH; i++) begin
       if (insert && free[i]) begin
-        pending_r[i].kind      <= issue_slot.kind;
-        pending_r[i].tag       <= tag;
-        pending_r[i].offset    <= issue_slot.offset;
-        pending_r[i].tone_mask <= issue_slot.tone_mask;
-        pending_r[i].arg       <= issue_slot.arg;
+        pending_r[i].kind      <= live_slot[0].kind;
+        pending_r[i].tag       <= live.tag;
+        pending_r[i].offset    <= live_slot[0].offset;
+        pending_r[i].tone_mask <= live_slot[0].tone_mask;
+        pending_r[i].arg       <= live_slot[0].arg;
       end
     end
   end
@@ -492,15 +609,15 @@ module etq_seq_queue
       .WIDTH($bits(etq_instr_t))
   ) u_ram (
       .i_clk  (i_clk),
-      .i_we   (push),
-      .i_waddr(tail_r[ADDR_W-1:0]),
+      .i_we   (write_r),
+      .i_waddr(write_addr_r),
       .i_wdata(i_push_instr),
-      .i_re   (read),
+      .i_re   (read && !forward),
       .i_raddr(read_position[ADDR_W-1:0]),
       .o_rdata(ram_rdata)
   );
 
-  // Commands, never in the stop cycle
+  // Drive the commands, never in the stop cycle
   always_comb begin
     o_play_cmd         = cmd_r[KIND_PLAY];
     o_window_cmd       = cmd_r[KIND_WINDOW];
@@ -531,7 +648,7 @@ module etq_seq_queue
   assign o_late    = late_r;
   assign o_illegal = illegal_r;
 
-  // Queue and buffer bounds
+  // Check the queue and buffer bounds
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !level[POS_W-1] || ((head_r - tail_r) < POS_W'(1 << SKIP_W)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level[POS_W-1] || (level <= FULL_LEVEL));
@@ -542,16 +659,26 @@ module etq_seq_queue
     (SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) <= SUM_W'(ALT_SLOTS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !issue || (live_count != '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read || read_written);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (main_count_r == '0) || (main_target_r == head_r + 1'b1 + POS_W'(main_slot_r[0].skip)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (alt_count_r == '0) || (alt_target_r == alt_head_r + 1'b1 + POS_W'(alt_slot_r[0].skip)));
 
-  // Pending set
+  // The RAM never reads the position it writes, and a forwarded read is the pushed one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(write_r && read && !forward && (read_position[ADDR_W-1:0] == write_addr_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !forward || (read_position == tail_r - 1'b1));
+
+  // Check the pending set
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || (free != '0));
 
-  // One command per bus, none from the stop cycle on
+  // Check one command per bus, none from the stop cycle on
   for (genvar k = 0; k < KINDS; k++) begin : g_bus_check
     logic [PENDING_DEPTH:0] source;
     always_comb begin
       for (int i = 0; i < PENDING_DEPTH; i++) source[i] = hit[i] && pending_r[i].kind[k];
-      source[PENDING_DEPTH] = bypass && issue_slot.kind[k];
+      source[PENDING_DEPTH] = bypass && live_slot[0].kind[k];
     end
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -562,7 +689,7 @@ module etq_seq_queue
     !(o_play_cmd.valid || o_window_cmd.valid || o_freq_cmd.valid || o_phase_cmd.valid ||
       o_wait_cmd.valid) || i_dispatch_enable);
 
-  // Wait and outcome
+  // Check the wait and the outcome
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_outcome.valid || waiting_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) DRIVE || !waiting_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

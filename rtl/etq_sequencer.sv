@@ -32,23 +32,30 @@ module etq_sequencer
 
   localparam int N_QUEUES = N_TONES + N_DRIVE;
 
+  // One push register feeds the RAMs of four queues
+  localparam int PUSH_GROUP_W = 2;
+  localparam int PUSH_GROUP = 1 << PUSH_GROUP_W;
+  localparam int PUSH_COPIES = (N_QUEUES + PUSH_GROUP - 1) / PUSH_GROUP;
+
   localparam int LOW_W = 32;
   localparam int HIGH_W = WORD_COUNT_W - LOW_W;
   localparam int NEAR_W = 6;
   localparam logic [WORD_COUNT_W-1:0] NEXT_IDLE = WORD_COUNT_W'(1);
   localparam logic [WORD_COUNT_W-1:0] BEYOND_IDLE = WORD_COUNT_W'(1 + (1 << NEAR_W));
 
-  logic [       LOW_W-1:0] word_next_low_r;
-  logic [      HIGH_W-1:0] word_next_high_r;
-  logic [       LOW_W-1:0] word_beyond_low_r;
-  logic [      HIGH_W-1:0] word_beyond_high_r;
-  logic [WORD_COUNT_W-1:0] word_next;
-  logic [WORD_COUNT_W-1:0] word_beyond;
-  logic [       TAG_W-1:0] word_lead_r;
-  logic                    issue_enable;
-  logic                    dispatch_enable;
-  logic                    run_view;
-  logic [    N_QUEUES-1:0] push_valid;
+  logic       [       LOW_W-1:0] word_next_low_r;
+  logic       [      HIGH_W-1:0] word_next_high_r;
+  logic       [       LOW_W-1:0] word_beyond_low_r;
+  logic       [      HIGH_W-1:0] word_beyond_high_r;
+  logic       [WORD_COUNT_W-1:0] word_next;
+  logic       [WORD_COUNT_W-1:0] word_beyond;
+  logic       [       TAG_W-1:0] word_lead_r;
+  logic                          issue_enable;
+  logic                          dispatch_enable;
+  logic                          run_view;
+  logic       [    N_QUEUES-1:0] push_valid;
+  logic       [ PUSH_COPIES-1:0] push_copy;
+  etq_instr_t                    push_instr_r       [PUSH_COPIES];
 
   // Count W+1, W+65 and W+LEAD alongside the timebase, so no queue adds to W in its issue
   // path. They hold the idle view (W = 0) from the stop cycle on, because the queues issue
@@ -82,9 +89,21 @@ module etq_sequencer
     for (int q = 0; q < N_QUEUES; q++) begin
       push_valid[q] = i_push_valid && (int'(i_push_queue) == q);
     end
+    for (int c = 0; c < PUSH_COPIES; c++) begin
+      push_copy[c] = i_push_valid && ((int'(i_push_queue) >> PUSH_GROUP_W) == c);
+    end
   end
 
-  // Tone queues
+  // Register the pushed instruction for the RAM writes, one copy for each group of queues.
+  // A copy holds until the next push to its group, at least two cycles, which covers the
+  // queue that takes the instruction from here in the cycle after its RAM write.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < PUSH_COPIES; c++) begin
+      if (push_copy[c]) push_instr_r[c] <= i_push_instr;
+    end
+  end
+
+  // Build one queue per tone
   for (genvar t = 0; t < N_TONES; t++) begin : g_tone
     // Only the valid bits of unused kinds are checked
     // verilator lint_off UNUSEDSIGNAL
@@ -93,7 +112,8 @@ module etq_sequencer
     // verilator lint_on UNUSEDSIGNAL
 
     etq_seq_queue #(
-        .DRIVE(1'b0)
+        .DRIVE (1'b0),
+        .NEAR_W(NEAR_W)
     ) u_queue (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
@@ -105,7 +125,7 @@ module etq_sequencer
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
         .i_word_lead          (word_lead_r),
         .i_push_valid         (push_valid[t]),
-        .i_push_instr         (i_push_instr),
+        .i_push_instr         (push_instr_r[t/PUSH_GROUP]),
         .i_clear              (i_clear[t]),
         .o_full               (o_full[t]),
         .o_level              (o_level[t]),
@@ -118,12 +138,9 @@ module etq_sequencer
         .o_late               (o_late[t]),
         .o_illegal            (o_illegal[t])
     );
-
-    // Tone queues never play or wait
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !play_cmd.valid && !wait_cmd.valid);
   end
 
-  // Drive queues
+  // Build one queue per drive channel
   for (genvar d = 0; d < N_DRIVE; d++) begin : g_drive
     localparam int Q = N_TONES + d;
 
@@ -133,7 +150,8 @@ module etq_sequencer
     // verilator lint_on UNUSEDSIGNAL
 
     etq_seq_queue #(
-        .DRIVE(1'b1)
+        .DRIVE (1'b1),
+        .NEAR_W(NEAR_W)
     ) u_queue (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
@@ -145,7 +163,7 @@ module etq_sequencer
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
         .i_word_lead          (word_lead_r),
         .i_push_valid         (push_valid[Q]),
-        .i_push_instr         (i_push_instr),
+        .i_push_instr         (push_instr_r[Q/PUSH_GROUP]),
         .i_clear              (i_clear[Q]),
         .o_full               (o_full[Q]),
         .o_level              (o_level[Q]),
@@ -158,12 +176,19 @@ module etq_sequencer
         .o_late               (o_late[Q]),
         .o_illegal            (o_illegal[Q])
     );
-
-    // Drive queues never open windows
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !window_cmd.valid);
   end
 
-  // Pushes and timebase view
+  // Tone queues never play or wait, drive queues never open windows
+  for (genvar t = 0; t < N_TONES; t++) begin : g_tone_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !g_tone[t].play_cmd.valid && !g_tone[t].wait_cmd.valid);
+  end
+
+  for (genvar d = 0; d < N_DRIVE; d++) begin : g_drive_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !g_drive[d].window_cmd.valid);
+  end
+
+  // Check the pushes and the timebase view
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_push_valid || (int'(i_push_queue) < N_QUEUES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |=> !i_push_valid);

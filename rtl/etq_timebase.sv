@@ -41,14 +41,18 @@ module etq_timebase
   logic                         start_r;
   logic                         start_nxt;
   logic                         drain_end;
+  logic                         running_r;
+  logic                         stop_r;
+  logic                         stopping_r;
+  logic                         idle_r;
 
-  // Count in two halves, so no carry runs past 32 bits
+  // Count the word in two halves, so no carry runs past 32 bits
   always_comb begin
     word_count[LOW_W-1:0] = word_low_r + 1'b1;
     word_count[WORD_COUNT_W-1:LOW_W] = (&word_low_r) ? word_high_r + 1'b1 : word_high_r;
   end
 
-  // Run state
+  // Advance the run state
   always_comb begin
     state_nxt = state_r;
     word_nxt  = word_count;
@@ -91,9 +95,14 @@ module etq_timebase
     endcase
   end
 
+  // Register the state and its decoded flags, so no unit sees a decode gate
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= TB_IDLE;
+      running_r <= 1'b0;
+      stop_r <= 1'b0;
+      stopping_r <= 1'b0;
+      idle_r <= 1'b1;
       word_low_r <= '0;
       word_high_r <= '0;
       drain_r <= '0;
@@ -101,6 +110,10 @@ module etq_timebase
       start_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      running_r <= (state_nxt == TB_RUN) || (state_nxt == TB_STOP);
+      stop_r <= state_nxt == TB_STOP;
+      stopping_r <= state_nxt == TB_DRAIN;
+      idle_r <= state_nxt == TB_IDLE;
       word_low_r <= word_nxt[LOW_W-1:0];
       word_high_r <= word_nxt[WORD_COUNT_W-1:LOW_W];
       drain_r <= drain_nxt;
@@ -109,19 +122,22 @@ module etq_timebase
     end
   end
 
-  // Outputs
+  // Drive the outputs
   assign o_word       = {word_high_r, word_low_r};
-  assign o_running    = (state_r == TB_RUN) || (state_r == TB_STOP);
+  assign o_running    = running_r;
   assign o_start      = start_r;
-  assign o_stop       = state_r == TB_STOP;
-  assign o_stopping   = state_r == TB_DRAIN;
-  assign o_idle       = state_r == TB_IDLE;
+  assign o_stop       = stop_r;
+  assign o_stopping   = stopping_r;
+  assign o_idle       = idle_r;
   assign o_start_held = held_r;
 
-  // Run state invariants
+  // Check the run state
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
       {o_idle, o_running, o_stopping}
   ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_running == ((state_r == TB_RUN) || (state_r == TB_STOP))) && (o_stop == (state_r == TB_STOP))
+    && (o_stopping == (state_r == TB_DRAIN)) && (o_idle == (state_r == TB_IDLE)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_stop || o_running);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_start || (o_running && !o_stop));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_start || (o_word == '0));
