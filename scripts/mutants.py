@@ -51,24 +51,24 @@ class Unit:
 UNITS = {
     "etq_timebase.sv": Unit("timebase", None, [(None, CONTROL, TOP_TEST)]),
     "etq_sequencer.sv": Unit("sequencer", None, [(None, CONTROL, TOP_TEST)]),
-    "etq_seq_queue.sv": Unit("queue", "// Queue and buffer bounds", [(None, CONTROL, TOP_TEST)]),
-    "etq_branch.sv": Unit("branch", "// Checks", [(None, CONTROL, "branch_small")]),
+    "etq_seq_queue.sv": Unit("queue", "// Check the queue and buffer bounds", [(None, CONTROL, TOP_TEST)]),
+    "etq_branch.sv": Unit("branch", "// Results arrive a fixed time after their close word", [(None, CONTROL, "branch_small")]),
     "etq_regs.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
     "etq_regs_axi.sv": Unit("registers", "// Handshake rules", [(None, CONTROL, REGS_TEST)]),
     "etq_regs_counters.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
     "etq_regs_env.sv": Unit("registers", "// Requests hold until the player takes them",
                             [(None, CONTROL, REGS_TEST)]),
     "etq_result_stream.sv": Unit("result stream", "// Stream rules", [(None, CONTROL, TOP_TEST)]),
-    "etq_boxcar.sv": Unit("boxcar", "// Count windows opened and results given", [
+    "etq_boxcar.sv": Unit("boxcar", "// Count windows opened and results given, for the checks alone", [
         (None, CONTROL, "readout_windows"),
-        ("// Mask the products per lane", DATAPATH, "readout_windows"),
+        ("// Carry the decisions to the products", DATAPATH, "readout_windows"),
     ]),
     "etq_pulse_player.sv": Unit("player", "// Checks", [
         (None, CONTROL, "player_random"),
         ("// Hold an early word 0 while its bank serves the running pulse", DATAPATH, "player_random"),
         ("// Carrier, cycles T - 5 to T - 1", DATAPATH, "player_carrier"),
     ]),
-    "etq_nco.sv": Unit("nco", "// Bound flags, read by the assertions only",
+    "etq_nco.sv": Unit("nco", "// Commands arrive exactly CMD_LEAD words ahead, one per word and kind",
                        [(None, DATAPATH, "nco_readout_advance")]),
     "etq_mixer.sv": Unit("mixer", None, [(None, DATAPATH, "readout_signals")]),
     "etq_discriminator.sv": Unit("discriminator", None, [(None, DATAPATH, "readout_discriminator")]),
@@ -694,7 +694,10 @@ def check_test_name(name, names):
 
 def shuffled(keys):
     """The candidate keys in the order of the fixed shuf draw."""
-    proc = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {SEED})"],
+    # Draw from a seeded cipher stream. A repeating source such as the output of yes makes
+    # shuf step through the sorted list in strides, which clustered the first draw.
+    stream = f"openssl enc -aes-256-ctr -pass pass:{SEED} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
+    proc = subprocess.run(["bash", "-c", f"shuf --random-source=<({stream})"],
                           input="\n".join(keys) + "\n", capture_output=True, text=True)
     if proc.returncode != 0:
         fail(f"shuf failed: {proc.stderr.strip()}")
@@ -723,7 +726,8 @@ def command_draw(args):
         start = note[0]
         if note[2] != digest:
             print(f"mutants: the RTL changed since the last draw (digest {note[2]}, now {digest}); "
-                  f"the draw continues on the current list")
+                  f"the draw starts again at the top of the current list")
+            start = 0
     order = shuffled(keys)
     if args.list:
         for position, key in enumerate(order, start=1):
