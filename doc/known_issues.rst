@@ -32,6 +32,24 @@ Requirements not met
        START, so the first instruction of a program must be on word 16 or
        later.
 
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Setup timing at 480 MHz (``make synth``)
+     - The mixer's first product stage misses the 2,083 ps clock by 176 ps in
+       the large build and 116 ps in the small one, on 78 and 28 endpoints.
+       Every other path meets. Each ADC sample bit feeds four byte products
+       for the cosine and four for the sine, and reaching them takes about
+       500 ps. The fix is a second copy of the sample register for the sine
+       products, which needs a second sample port on the mixer. Two rounds
+       of retiming took the worst slack from -4,510 ps to -176 ps.
+
 Weaknesses
 ----------
 
@@ -50,6 +68,10 @@ Weaknesses
      - The NCO is specified to within 2 LSB, so the state of a result whose
        projection lies within the band given in the specification cannot be
        predicted. Tests keep their projections outside it.
+   * - Player arithmetic below the output tolerance
+     - The DAC output is checked within the specification's 5 LSB against the
+       ideal carrier, so an arithmetic fault of a few LSB in the player's sum
+       passes every test. Mutant m45 is such a fault and is waived.
    * - NCO storage for STOP
      - Each NCO keeps a short history of frequency and phase settings so that
        commands for words after the stop word can be undone, about 500 to
@@ -68,7 +90,6 @@ Not built yet
      - Not written yet.
    * - Formal proofs (``make formal``)
      - Not written yet.
-   * - Mutant table and runs (``make mutants``)
-     - Not written yet.
-   * - Layout (``make pnr``) and equivalence of the routed netlists
+   * - Layout (``make pnr``), equivalence of the routed netlists and the
+       gate-level test from X
      - Not written yet.
