@@ -8,9 +8,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, First, RisingEdge
 from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamSink
-from cocotbext.axi.axil_channels import AxiLiteReadBus, AxiLiteWriteBus
+from cocotbext.axi import AxiLiteMaster, AxiStreamSink
 
+from axil_ports import PortBus, axil_bus
 from model import regmap as rm
 from model.block import BlockModel
 from model.stimulus import AdcStimulus
@@ -40,30 +40,6 @@ class Epoch:
         self.reads = env.reads
         self.dac_stall = env.dac_stall
         self.frames = []
-
-
-class PortBus:
-    """Signal bundle for cocotbext-axi built from explicit handles, since the
-    port names carry i_ and o_ prefixes that its name matching cannot follow."""
-
-    _optional_signals = []
-
-    def __init__(self, dut, name, **handles):
-        self._entity = dut
-        self._name = name
-        self._signals = dict(handles)
-        for attr, handle in handles.items():
-            setattr(self, attr, handle)
-
-    def drive(self, obj):
-        for attr, handle in self._signals.items():
-            if hasattr(obj, attr):
-                handle.value = getattr(obj, attr)
-
-    def sample(self, obj):
-        for attr, handle in self._signals.items():
-            if hasattr(obj, attr):
-                setattr(obj, attr, handle.value)
 
 
 def _drain(channel):
@@ -117,17 +93,7 @@ class TopEnv:
         self._reference = None
         self.reset_start = None
 
-        aw = PortBus(dut, "s_axil", awaddr=dut.i_s_axil_awaddr, awprot=dut.i_s_axil_awprot,
-                     awvalid=dut.i_s_axil_awvalid, awready=dut.o_s_axil_awready)
-        w = PortBus(dut, "s_axil", wdata=dut.i_s_axil_wdata, wstrb=dut.i_s_axil_wstrb,
-                    wvalid=dut.i_s_axil_wvalid, wready=dut.o_s_axil_wready)
-        b = PortBus(dut, "s_axil", bresp=dut.o_s_axil_bresp, bvalid=dut.o_s_axil_bvalid,
-                    bready=dut.i_s_axil_bready)
-        ar = PortBus(dut, "s_axil", araddr=dut.i_s_axil_araddr, arprot=dut.i_s_axil_arprot,
-                     arvalid=dut.i_s_axil_arvalid, arready=dut.o_s_axil_arready)
-        r = PortBus(dut, "s_axil", rdata=dut.o_s_axil_rdata, rresp=dut.o_s_axil_rresp,
-                    rvalid=dut.o_s_axil_rvalid, rready=dut.i_s_axil_rready)
-        bus = AxiLiteBus(AxiLiteWriteBus(aw, w, b), AxiLiteReadBus(ar, r))
+        bus = axil_bus(dut)
         self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
         stream = PortBus(dut, "res", tdata=dut.o_res_tdata, tkeep=dut.o_res_tkeep,
                          tvalid=dut.o_res_tvalid, tready=dut.i_res_tready)

@@ -8,8 +8,9 @@ import warnings
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
-from cocotbext.axi.axil_channels import AxiLiteReadBus, AxiLiteWriteBus
+from cocotbext.axi import AxiLiteMaster, AxiResp
+
+from axil_ports import axil_bus
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
 
@@ -77,30 +78,6 @@ def time_hi(word):
     return sample_count(word) >> 32
 
 
-class PortBus:
-    """Signal bundle for cocotbext-axi built from explicit handles, since the
-    port names carry i_ and o_ prefixes that its name matching cannot follow."""
-
-    _optional_signals = []
-
-    def __init__(self, dut, name, **handles):
-        self._entity = dut
-        self._name = name
-        self._signals = dict(handles)
-        for attr, handle in handles.items():
-            setattr(self, attr, handle)
-
-    def drive(self, obj):
-        for attr, handle in self._signals.items():
-            if hasattr(obj, attr):
-                handle.value = getattr(obj, attr)
-
-    def sample(self, obj):
-        for attr, handle in self._signals.items():
-            if hasattr(obj, attr):
-                setattr(obj, attr, handle.value)
-
-
 class RegsBench:
     """Register file with quiet unit inputs and a driven timebase word."""
 
@@ -124,17 +101,7 @@ class RegsBench:
             getattr(dut, f"i_s_axil_{name}").value = 0
 
         # Bind the AXI4-Lite master to the prefixed ports
-        aw = PortBus(dut, "s_axil", awaddr=dut.i_s_axil_awaddr, awprot=dut.i_s_axil_awprot,
-                     awvalid=dut.i_s_axil_awvalid, awready=dut.o_s_axil_awready)
-        w = PortBus(dut, "s_axil", wdata=dut.i_s_axil_wdata, wstrb=dut.i_s_axil_wstrb,
-                    wvalid=dut.i_s_axil_wvalid, wready=dut.o_s_axil_wready)
-        b = PortBus(dut, "s_axil", bresp=dut.o_s_axil_bresp, bvalid=dut.o_s_axil_bvalid,
-                    bready=dut.i_s_axil_bready)
-        ar = PortBus(dut, "s_axil", araddr=dut.i_s_axil_araddr, arprot=dut.i_s_axil_arprot,
-                     arvalid=dut.i_s_axil_arvalid, arready=dut.o_s_axil_arready)
-        r = PortBus(dut, "s_axil", rdata=dut.o_s_axil_rdata, rresp=dut.o_s_axil_rresp,
-                    rvalid=dut.o_s_axil_rvalid, rready=dut.i_s_axil_rready)
-        bus = AxiLiteBus(AxiLiteWriteBus(aw, w, b), AxiLiteReadBus(ar, r))
+        bus = axil_bus(dut)
         self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
         logging.getLogger("cocotb.etq_regs.s_axil").setLevel(logging.WARNING)
 
