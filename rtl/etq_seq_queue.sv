@@ -224,6 +224,8 @@ module etq_seq_queue
   logic                           waiting_nxt;
   logic       [       SKIP_W-1:0] skip_r;
   logic       [       SKIP_W-1:0] skip_nxt;
+  logic                           skipping_r;
+  logic                           skipping_nxt;
   logic                           resume;
   logic                           blocked;
   logic                           use_alt;
@@ -300,7 +302,7 @@ module etq_seq_queue
   // Select the continuation on the outcome cycle
   assign resume = waiting_r && i_outcome.valid;
   assign blocked = waiting_r && !i_outcome.valid;
-  assign use_alt = DRIVE && resume && i_outcome.taken && !i_outcome.timeout && (skip_r != '0);
+  assign use_alt = DRIVE && resume && i_outcome.taken && !i_outcome.timeout && skipping_r;
 
   // Decide issue for both buffers ahead of the outcome, so the outcome only selects
   assign pending_full = &pending_valid_r;
@@ -402,16 +404,19 @@ module etq_seq_queue
     else head_nxt = live_head;
   end
 
-  // Track the wait
+  // Track the wait. A flag keeps skip != 0, so the outcome selects without a compare.
   always_comb begin
-    waiting_nxt = waiting_r;
-    skip_nxt    = skip_r;
+    waiting_nxt  = waiting_r;
+    skip_nxt     = skip_r;
+    skipping_nxt = skipping_r;
     if (i_stop) begin
-      waiting_nxt = 1'b0;
-      skip_nxt    = '0;
+      waiting_nxt  = 1'b0;
+      skip_nxt     = '0;
+      skipping_nxt = 1'b0;
     end else if (wait_start) begin
-      waiting_nxt = 1'b1;
-      skip_nxt    = live_slot[0].skip;
+      waiting_nxt  = 1'b1;
+      skip_nxt     = live_slot[0].skip;
+      skipping_nxt = live_slot[0].skip != '0;
     end else if (resume) begin
       waiting_nxt = 1'b0;
     end
@@ -428,7 +433,7 @@ module etq_seq_queue
   // Prefetch, sharing one read when both streams want the same position
   // While the alternate stream fetches, the queue is blocked and the main buffer is live.
   always_comb begin
-    want_alt = DRIVE && blocked && (skip_r != '0) && alt_room && alt_fetchable;
+    want_alt = DRIVE && blocked && skipping_r && alt_room && alt_fetchable;
     read = (want_main || want_alt) && !flush;
     read_position = (DRIVE && !want_main) ? alt_fetch_r : live_fetch;
     main_inflight_nxt = read && want_main;
@@ -556,6 +561,7 @@ module etq_seq_queue
       alt_target_r    <= '0;
       waiting_r       <= 1'b0;
       skip_r          <= '0;
+      skipping_r      <= 1'b0;
       write_r         <= 1'b0;
       forward_r       <= 1'b0;
       pending_valid_r <= '0;
@@ -578,6 +584,7 @@ module etq_seq_queue
       alt_target_r    <= alt_target_nxt;
       waiting_r       <= waiting_nxt;
       skip_r          <= skip_nxt;
+      skipping_r      <= skipping_nxt;
       write_r         <= push;
       forward_r       <= forward;
       pending_valid_r <= pending_valid_nxt;
@@ -694,5 +701,6 @@ module etq_seq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) DRIVE || !waiting_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !waiting_r || (alt_head_r == head_r + POS_W'(skip_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skipping_r == (skip_r != '0));
 
 endmodule
