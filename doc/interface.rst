@@ -147,15 +147,20 @@ instruction's 64-bit sample time ``s`` names word ``s >> 3`` and offset
 
 While the block is idle, ``W`` reads 0. A CTRL write with START that is
 accepted in cycle ``A`` (the cycle in which the later of its AW and W
-handshakes completes) makes ``W`` read 0 in cycle ``A + 2``, 1 in ``A + 3``,
-and so on. Port alignment is exact:
+handshakes completes) begins a pre-roll of ``LEAD = 16`` cycles, ``A + 2`` to
+``A + 17``, in which ``W`` counts from -16 to -1 (modulo 2^61). ``W`` then
+reads 0 in cycle ``A + 18``, 1 in ``A + 19``, and so on. The queues deliver
+the commands for the first words during the pre-roll, so an instruction on any
+sample from 0 on can be on time (see "Issue and lead"). During the pre-roll
+TIME_LO and TIME_HI read ``8*W`` modulo 2^64, ADC words are ignored and
+nothing is counted against the converter ports. Port alignment is exact:
 
 * the ADC word accepted in the cycle in which ``W`` reads ``w`` holds samples
   ``8w`` to ``8w + 7``;
 * the DAC word presented in that cycle holds the same sample numbers.
 
 Every internal pipeline delay is compensated inside the block. DAC words are
-zero in every cycle in which the block is not running.
+zero in every cycle in which the block is not running and in the pre-roll.
 
 Instructions
 ------------
@@ -229,7 +234,7 @@ In each cycle ``c`` a queue issues its oldest instruction if all of these hold:
 
 * the queue is not waiting on a WAIT_BRANCH and ``c`` is not the stop cycle;
 * the instruction's word is at most ``W(c) + LEAD + AHEAD``, where ``W(c)`` is
-  taken as 0 while the block is idle or draining;
+  taken as -16 while the block is idle or draining;
 * fewer than 9 issued instructions of the queue are pending;
 * the instruction's push completed at least 4 cycles earlier.
 
@@ -242,24 +247,39 @@ dropped instruction uses its issue cycle but is never pending.
 
 So a queue issues at most one instruction per cycle and sustains one per word.
 It keeps issuing while the block is idle or draining, so a program that you
-push before START is issued in advance, and up to 9 instructions on the first
-words of a run (word 16 or later) are on time.
+push before START is issued in advance and its first instructions can lie on
+word 0.
 
 An instruction issued in cycle ``c`` is on time if its word is at least
 ``W(c) + LEAD``. It then takes effect on its own word and offset. Otherwise it
 is late. A late instruction takes effect on word ``W(c) + LEAD`` at its own
-offset, and sets the sticky LATE error and the late counter. Programs therefore
-place their first instruction at word 16 or later, so samples 0 to 127 of a run
-cannot carry a pulse, window or retune.
+offset, and sets the sticky LATE error and the late counter. While the block is
+idle every instruction on word 0 or later is on time.
 
 Instructions of one queue may share a word, such as a SET_PHASE and a PLAY on
-one sample. Each queue applies at most one command of each kind (PLAY, WINDOW,
-SET_FREQ, SET_PHASE, WAIT_BRANCH) per word. A second command of one kind for a
-word that already holds one from the same queue is dropped and sets ILLEGAL,
-and a late one that is dropped this way sets LATE as well. An illegal opcode
-sets only ILLEGAL.
-Because one WINDOW start per tone and word is allowed, two windows of one tone
-cannot start in one word (see Readout).
+one sample. Each queue applies at most one PLAY, SET_FREQ, SET_PHASE and
+WAIT_BRANCH per word, and at most one WINDOW per sample. A second PLAY in one
+word would cut the first pulse to less than a word and need two envelope reads
+of one bank in one cycle, and a second retune would need two settings for one
+sample lane, so these are refused. A second command of one kind for a word
+(for WINDOW, for a sample) that already holds one from the same queue is
+dropped and sets ILLEGAL, and a late one that is dropped this way sets LATE as
+well. An illegal opcode sets only ILLEGAL.
+
+Rate bound
+^^^^^^^^^^
+
+Because a queue issues one instruction per cycle at most ``LEAD + AHEAD``
+words ahead, it can keep only a limited number of instructions on time. Take a
+program that is pushed before START, lies in time order in its queue and holds
+no WAIT_BRANCH. Its instructions are all on time exactly when no ``k``
+consecutive words (``k >= 1``) hold more than ``k + 8`` of them. Where the
+bound is exceeded, the first late instruction is the first one, in queue
+order, that together with the instructions before it makes ``k + 9`` in ``k``
+consecutive words ending at its own word. For example, one queue can place
+nine instructions on one word, or ten one-sample windows on consecutive
+samples, and the next one is late. Windows of eight samples or more can follow
+each other without end. After a WAIT_BRANCH the resume rule below applies.
 
 Instructions in a queue do not have to be in time order. Each is applied on its
 own word, but a far-future instruction holds back the ones behind it until it
@@ -316,14 +336,16 @@ Windows
 
 A WINDOW on sample ``s`` with ``arg[15:0] = L - 1`` opens a window over samples
 ``s`` to ``s + L - 1``. The results are the exact sums of ``I(n)`` and ``Q(n)``
-over the window, 48-bit signed. Windows of a tone are numbered from 0 at each
-START, and the window number modulo 2^16 is the record's sequence number.
+over the window, 48-bit signed. Windows of a tone are numbered in start order from 0
+at each START, and the window number modulo 2^16 is the record's sequence
+number.
 
 * A window may start on any sample and last 1 to 65,536 samples.
-* A window may start on the sample after its predecessor's last.
-* At most one window of a tone starts in one word. A second WINDOW for the
-  same word is dropped with ILLEGAL and gives no result. Supporting more would
-  take up to eight discriminators per tone.
+* A window may start on the sample after its predecessor's last, so windows
+  of any length can follow each other back to back.
+* Up to eight windows of a tone can start in one word, one on each sample. A
+  second WINDOW on a sample that already starts one is dropped with ILLEGAL
+  and gives no result.
 * A window that starts before its predecessor on the same tone has ended cuts
   the predecessor short at the sample before the new start. The predecessor's
   result has the TRUNCATED flag, and the sticky OVERLAP error and the overlap
@@ -333,7 +355,9 @@ START, and the window number modulo 2^16 is the record's sequence number.
   last sample lies in the stop word ends normally.
 
 Each window gives exactly one result. A result's close sample is the last
-sample that it integrated, and its close word is that sample's word.
+sample that it integrated, and its close word is that sample's word. A tone
+closes at most eight windows in one word, and, for a program whose
+instructions are on time, at most ``k + 9`` in any ``k`` consecutive words.
 
 The integrated I and Q agree with
 ``sum(x(n) * 32767*cos(2*pi*phi(n)/2^32))`` and
@@ -356,7 +380,7 @@ You write the settings into a shadow set and then write the tone's COMMIT
 register, which copies the whole set to the live one at once. A result is
 always judged by one complete set. Let ``c`` be the cycle in which the COMMIT
 write is accepted. A result whose close word's ADC word was accepted in cycle
-``c - 16`` or earlier uses the old set, and one accepted in cycle ``c + 16`` or
+``c - 32`` or earlier uses the old set, and one accepted in cycle ``c + 16`` or
 later uses the new set. In between, either set may be used. A commit while the
 block is idle therefore applies to the whole next run.
 
@@ -375,8 +399,8 @@ The 32-bit result vector ``RV`` holds the latest state of tone ``t`` in bit
 ``t`` and its leakage flag in bit ``16 + t``. Bits of absent tones are zero.
 START clears it. Each result that is not ABORTED updates its tone's two bits.
 The vector "after word ``w``" includes every result that closed in word ``w``
-or earlier. When two results of one tone close in one word, the later one
-(higher offset) sets the bits.
+or earlier. When several results of one tone close in one word, the last one
+(highest offset) sets the bits.
 
 Arms
 ^^^^
@@ -483,13 +507,15 @@ zero. ``o_res_tvalid`` is high while any slot is filled.
      - Zero
 
 Records of one tone leave in window order. Order between tones is free. Each
-tone has staging for four records. Once a transfer is offered it holds until
+tone has staging for 16 records. Once a transfer is offered it holds until
 accepted, and records that arrive meanwhile wait for the next transfer. A
 result that finds its tone's staging full is dropped and counted (DROP). While
-``i_res_tready`` is high no result is dropped, because a tone closes at most
-two windows in one word and at most ``k + 1`` in ``k`` words. This holds when
-``i_res_tready`` has been high in every cycle since the tone's staging was
-last empty. Nothing on the stream delays the branch path.
+``i_res_tready`` is high no result is dropped for a program whose
+instructions are on time, because a tone then closes at most ``k + 9``
+windows in ``k`` consecutive words and its records reach the staging at one
+per cycle at most. This holds when ``i_res_tready`` has been high in every
+cycle since the tone's staging was last empty. Nothing on the stream delays
+the branch path.
 
 Registers
 ---------
@@ -770,12 +796,16 @@ while idle as described in "Issue and lead". The register port accepts at most
 one write every two cycles, so the first write after STOP is accepted in cycle
 ``A + 2`` or later and its push is never flushed.
 
-RUNNING in STATUS, and the running cycles counted by ADC_GAP and DAC_STALL, are
-the cycles from ``W = 0`` to the stop cycle ``A + 2``, both included.
+RUNNING in STATUS is high from the first pre-roll cycle to the stop cycle
+``A + 2``, both included. The running cycles counted by ADC_GAP and DAC_STALL
+are the cycles from ``W = 0`` to the stop cycle, both included. A STOP that
+reaches the timebase during the pre-roll ends the run in the same way. Its stop
+word is negative, so no command takes effect, no window opens and no pulse
+plays.
 
 START while running is ignored. START while stopping is held (STATUS shows
-START_HELD) and is carried out when the drain ends, so ``W`` reads 0 in cycle
-``A + 67``. STOP while idle or stopping is ignored, and a held START stays
+START_HELD) and is carried out when the drain ends, so the pre-roll begins in
+cycle ``A + 67`` and ``W`` reads 0 in cycle ``A + 83``. STOP while idle or stopping is ignored, and a held START stays
 held. A new run clears the window numbers and the result vector. NCO settings,
 registers, counters and sticky errors are kept.
 
@@ -796,10 +826,13 @@ Where requests meet
      - Kept for the next run.
    * - STOP and commands already issued
      - Commands for words after the stop word are discarded.
-   * - Two commands of one kind for one word from one queue
+   * - Two commands of one kind for one word from one queue (other than
+       WINDOW)
      - The second issued is dropped with ILLEGAL.
-   * - Two window starts of one tone in one word
-     - As above, the second is dropped with ILLEGAL.
+   * - Window starts of one tone on different samples of one word
+     - Each opens its window and gives its own result.
+   * - Two WINDOWs of one tone on one sample
+     - The second issued is dropped with ILLEGAL.
    * - A window start while the previous window of the tone is open
      - The previous window is truncated (OVERLAP).
    * - Feedback start and queue PLAY on one channel and word

@@ -55,8 +55,10 @@ Timebase
 The CTRL write accepted in cycle ``A`` reaches the timebase as a one-cycle
 ``i_start`` or ``i_stop`` pulse in cycle ``A + 1``.
 
-* Idle with ``i_start``: the next cycle is the first running cycle. It reads
-  ``W = 0`` and carries ``o_start``.
+* Idle with ``i_start``: the next cycle is the first running cycle, the first
+  of ``LEAD`` pre-roll cycles (``o_preroll``). It reads ``W = -16`` (modulo
+  2^61) and carries ``o_start``. ``W`` reads 0 in the first cycle after the
+  pre-roll.
 * Running with ``i_stop``: the next cycle is the stop cycle. It still runs,
   reads the stop word and carries ``o_stop``. The 64 cycles after it are the
   drain (``o_stopping``), in which ``W`` keeps counting. Then the timebase is
@@ -64,7 +66,9 @@ The CTRL write accepted in cycle ``A`` reaches the timebase as a one-cycle
 * ``i_start`` in the stop cycle or the drain sets ``o_start_held``. The cycle
   after the last drain cycle is then the first running cycle.
 * ``o_running`` is high from the first running cycle to the stop cycle, both
-  included.
+  included, so it covers the pre-roll. Units take commands whenever
+  ``o_running`` is high. The converter-port events (ADC gap, DAC stall) count
+  only running cycles outside the pre-roll.
 
 Commands
 --------
@@ -73,7 +77,13 @@ The sequencer delivers each command to its unit in cycle ``word - CMD_LEAD``
 (``CMD_LEAD = 15``), exactly, as a one-cycle ``etq_cmd_t`` or
 ``etq_wait_cmd_t`` with ``valid`` set, the target word tag and the offset. A
 late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and,
-while running, arrives in cycle ``c + 1``. While idle nothing is delivered, and
+while running, arrives in cycle ``c + 1``.
+
+WINDOW commands travel on their own bus, ``etq_window_cmd_t``, one per tone.
+In the delivery cycle of word ``w`` it carries every window start of that
+word at once: ``start[o]`` is set for a start on offset ``o`` and
+``len_m1[o]`` holds its length minus one. The queue's pending list keeps the
+starts of one word as separate entries until that cycle. While idle nothing is delivered, and
 a command retargeted to word 16 arrives in cycle 1 of the run like any other. Each bus carries at most one command per cycle and
 at most one per target word, so units need no command lists of their own, only
 the pipeline that brings a command to its word.

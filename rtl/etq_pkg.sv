@@ -191,6 +191,13 @@ package etq_pkg;
     logic [ARG_W-1:0]    arg;
   } etq_cmd_t;
 
+  // Window starts of one word, one per sample, delivered like a command
+  typedef struct packed {
+    logic [SAMPLES_PER_WORD-1:0]                   start;
+    logic [TAG_W-1:0]                              word;
+    logic [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] len_m1;
+  } etq_window_cmd_t;
+
   typedef struct packed {
     logic                   valid;
     logic [TAG_W-1:0]       word;
