@@ -3,475 +3,572 @@
 module etq_boxcar
   import etq_pkg::*;
 (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic        [    WORD_COUNT_W-1:0]                i_word,
-    input  logic                                              i_running,
-    input  logic                                              i_start,
-    input  logic                                              i_stop,
-    input  etq_cmd_t                                          i_window_cmd,
-    input  logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] i_prod_i,
-    input  logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] i_prod_q,
-    output etq_result_t [                 1:0]                o_result,
-    output logic                                              o_overlap
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic            [    WORD_COUNT_W-1:0]                i_word,
+    input  logic                                                  i_running,
+    input  logic                                                  i_start,
+    input  logic                                                  i_stop,
+    input  etq_window_cmd_t                                       i_window_cmd,
+    input  logic signed     [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] i_prod_i,
+    input  logic signed     [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] i_prod_q,
+    output etq_result_t     [SAMPLES_PER_WORD-1:0]                o_close,
+    output logic            [SAMPLES_PER_WORD-1:0]                o_overlap
 );
 
   localparam int PARTS = 2;
   localparam int PART_I = 0;
   localparam int PART_Q = 1;
+  localparam int LAST = SAMPLES_PER_WORD - 1;
+  localparam int COUNT_W = OFFSET_W + 1;
 
-  // Window span is offset plus length minus one, counted in samples
+  // A window's span is its start offset plus its length minus one, in samples
   localparam int SPAN_W = WINDOW_LEN_W + 1;
   localparam int SPAN_WORDS_W = SPAN_W - OFFSET_W;
-  localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(SAMPLES_PER_WORD - 1);
 
-  // Adder tree, three levels of pairs
-  localparam int TREE_LEVELS = $clog2(SAMPLES_PER_WORD);
-  localparam int PAIRS1 = SAMPLES_PER_WORD / 2;
-  localparam int PAIRS2 = SAMPLES_PER_WORD / 4;
-  localparam int SUM1_W = PRODUCT_W + 1;
-  localparam int SUM2_W = PRODUCT_W + 2;
-  localparam int SUM3_W = PRODUCT_W + 3;
-  localparam int SUM_LOW_W = SUM3_W / 2;
+  // Prefix sums grow one bit a level
+  localparam int SCAN_LEVELS = $clog2(SAMPLES_PER_WORD);
+  localparam int SCAN1_W = PRODUCT_W + 1;
+  localparam int SCAN2_W = PRODUCT_W + 2;
+  localparam int SCAN3_W = PRODUCT_W + 3;
+  localparam int SCAN_LOW_W = SCAN3_W / 2;
+
+  // Accumulator slices with the carries between them held pending
   localparam int SLICES = 3;
   localparam int SLICE_W = ACC_W / SLICES;
 
-  // Control runs in the cycle of its word and meets the products three cycles later
-  localparam int NOW = CMD_LEAD - 1;
-  localparam int NEXT = CMD_LEAD - 2;
-  localparam int MASK_DELAY = PRODUCT_LATENCY;
-  localparam int FIRST_DELAY = BOXCAR_LATENCY - 2;
+  // Command stages: raw, spans, then the packed word, which reaches its word in cycle W
+  localparam int PACKED_DEPTH = CMD_LEAD - 2;
+  localparam int NOW = PACKED_DEPTH - 1;
+  localparam int NEXT = PACKED_DEPTH - 2;
+
+  // Control stages, counted from the decision in cycle W
+  localparam int INCLUDE_DELAY = PRODUCT_LATENCY;
+  localparam int SELECT_DELAY = PRODUCT_LATENCY + SCAN_LEVELS;
   localparam int CLOSE_DELAY = BOXCAR_LATENCY - 1;
 
   // Largest magnitudes of a product and of a window sum
   localparam logic signed [PRODUCT_W:0] PRODUCT_LIMIT = (PRODUCT_W + 1)'(1) <<< 30;
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'(1) <<< 46;
 
+  typedef logic [SAMPLES_PER_WORD-1:0] samples_t;
+  typedef logic signed [SCAN3_W-1:0] scan_t;
+
+  // Window starts of one word, reduced to what the decision needs
   typedef struct packed {
-    logic [OFFSET_W-1:0] offset;
-    logic [SPAN_W-1:0]   span;
-  } pending_t;
+    samples_t                active;
+    samples_t                ending;
+    logic [SPAN_WORDS_W-1:0] words_left;
+    logic                    last_word;
+    logic [OFFSET_W-1:0]     end_offset;
+  } packed_word_t;
 
   typedef struct packed {
-    logic [OFFSET_W-1:0] last;
-    logic                truncated;
-    logic                aborted;
-    logic [SEQ_W-1:0]    seq;
+    samples_t truncated;
+    logic     aborted;
+  } close_flags_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic [TAG_W-1:0] word;
   } close_info_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]        word;
-    close_info_t             info;
+    logic [SEQ_W-1:0]        seq;
+    logic                    truncated;
+    logic                    aborted;
     logic signed [ACC_W-1:0] i;
     logic signed [ACC_W-1:0] q;
-  } closed_window_t;
+  } result_t;
 
-  // Add in two halves and select the upper one by the carry between them, so no carry runs
-  // the whole width. Synthesis built the plain adders of this tree as ripple chains, which
-  // missed the clock.
-  function automatic logic signed [SUM3_W-1:0] add_sums(input logic signed [SUM3_W-1:0] a,
-                                                        input logic signed [SUM3_W-1:0] b);
-    logic [SUM_LOW_W:0] low;
-    logic [SUM3_W-SUM_LOW_W-1:0] high;
-    logic [SUM3_W-SUM_LOW_W-1:0] high_carried;
-    low = {1'b0, a[SUM_LOW_W-1:0]} + {1'b0, b[SUM_LOW_W-1:0]};
-    high = a[SUM3_W-1:SUM_LOW_W] + b[SUM3_W-1:SUM_LOW_W];
-    high_carried = a[SUM3_W-1:SUM_LOW_W] + b[SUM3_W-1:SUM_LOW_W] + 1'b1;
-    return {low[SUM_LOW_W] ? high_carried : high, low[SUM_LOW_W-1:0]};
+  typedef struct packed {
+    logic [SLICES-1:0][SLICE_W-1:0] slices;
+    logic [SLICES-2:0]              carries;
+  } sliced_t;
+
+  // Add in two halves and select the upper one by the carry between them. Synthesis built
+  // plain adders of this width as ripple chains, which missed the clock.
+  function automatic scan_t add_split(input scan_t a, input scan_t b);
+    logic [SCAN_LOW_W:0] low;
+    logic [SCAN3_W-SCAN_LOW_W-1:0] high;
+    logic [SCAN3_W-SCAN_LOW_W-1:0] high_carried;
+    low = {1'b0, a[SCAN_LOW_W-1:0]} + {1'b0, b[SCAN_LOW_W-1:0]};
+    high = a[SCAN3_W-1:SCAN_LOW_W] + b[SCAN3_W-1:SCAN_LOW_W];
+    high_carried = a[SCAN3_W-1:SCAN_LOW_W] + b[SCAN3_W-1:SCAN_LOW_W] + 1'b1;
+    return {low[SCAN_LOW_W] ? high_carried : high, low[SCAN_LOW_W-1:0]};
   endfunction
 
-  if (FIRST_DELAY != PRODUCT_LATENCY + TREE_LEVELS) begin : g_budget_check
+  // Add slice by slice and leave each carry pending for the slice above
+  function automatic sliced_t add_sliced(input sliced_t a, input logic [ACC_W-1:0] b);
+    sliced_t sum;
+    logic [SLICES-1:0][SLICE_W-1:0] addend;
+    logic [SLICES-1:0] carry_in;
+    addend   = b;
+    carry_in = {a.carries, 1'b0};
+    for (int slice = 0; slice < SLICES - 1; slice++) begin
+      {sum.carries[slice], sum.slices[slice]} = (SLICE_W + 1)'(a.slices[slice]) +
+          (SLICE_W + 1)'(addend[slice]) + (SLICE_W + 1)'(carry_in[slice]);
+    end
+    sum.slices[SLICES-1] = a.slices[SLICES-1] + addend[SLICES-1] + SLICE_W'(carry_in[SLICES-1]);
+    return sum;
+  endfunction
+
+  // Take in the pending carries. A slice carries on only when it is all ones.
+  function automatic logic signed [ACC_W-1:0] resolve(input sliced_t value);
+    logic [SLICES-1:0][SLICE_W-1:0] result;
+    logic [SLICES-1:0] carry_in;
+    logic ripple;
+    carry_in = {value.carries, 1'b0};
+    ripple   = 1'b0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      result[slice] = value.slices[slice] + SLICE_W'(carry_in[slice]) + SLICE_W'(ripple);
+      ripple = (carry_in[slice] || ripple) && (&value.slices[slice]);
+    end
+    return result;
+  endfunction
+
+  // Samples below a given one, and those from one sample to another
+  function automatic samples_t below(input int sample);
+    return (samples_t'(1) << sample) - 1'b1;
+  endfunction
+
+  function automatic samples_t between(input int first, input int last);
+    return below(last + 1) & ~below(first);
+  endfunction
+
+  function automatic sliced_t widen(input scan_t value);
+    sliced_t result;
+    result.slices  = ACC_W'(value);
+    result.carries = '0;
+    return result;
+  endfunction
+
+  if (SELECT_DELAY + 1 != CLOSE_DELAY) begin : g_budget_check
     $error("boxcar stages do not add up to BOXCAR_LATENCY");
   end
 
-  // Command delay line
-  logic pending_valid_r[CMD_LEAD];
-  pending_t pending_r[CMD_LEAD];
-  logic arrival_valid;
-  pending_t arrival;
+  // Command stages
+  samples_t raw_start_r;
+  logic [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] raw_len_m1_r;
+  samples_t span_start_r;
+  logic [SAMPLES_PER_WORD-1:0][SPAN_W-1:0] span_r;
+  logic [SPAN_WORDS_W-1:0] owner_words[SAMPLES_PER_WORD];
+  logic [OFFSET_W-1:0] owner_end[SAMPLES_PER_WORD];
+  packed_word_t incoming;
+  samples_t packed_start_r[PACKED_DEPTH];
+  packed_word_t packed_r[PACKED_DEPTH];
 
-  // Window state
-  logic [SEQ_W-1:0] seq_next_r;
-  logic [SEQ_W-1:0] seq_next_nxt;
-  logic [LANES-1:0] open_r;
-  logic [LANES-1:0] open_nxt;
-  logic [SPAN_WORDS_W-1:0] left_r[LANES];
-  logic [SPAN_WORDS_W-1:0] left_nxt[LANES];
-  logic [OFFSET_W-1:0] end_r[LANES];
-  logic [OFFSET_W-1:0] end_nxt[LANES];
-  logic [SEQ_W-1:0] lane_seq_r[LANES];
-  logic [SEQ_W-1:0] lane_seq_nxt[LANES];
-  logic cut_pending_r;
-  logic overlap_r;
+  // Window state across the word boundary
+  logic open_r;
+  logic last_word_r;
+  logic [SPAN_WORDS_W-1:0] words_left_r;
+  logic [OFFSET_W-1:0] end_offset_r;
+  logic [SEQ_W-1:0] open_seq_r;
+  logic [SEQ_W-1:0] next_seq_r;
 
-  // Word decisions
-  logic [SEQ_W-1:0] seq_base;
-  logic opening;
-  logic new_lane;
+  // Decision for the word
+  packed_word_t now;
+  samples_t start;
+  logic [COUNT_W-1:0] count;
   logic next_at_zero;
-  logic [LANES-1:0] starting;
-  logic [LANES-1:0] active;
-  logic [LANES-1:0] natural;
-  logic [LANES-1:0] cut_now;
-  logic [LANES-1:0] cut_next;
-  logic [LANES-1:0] carry;
-  logic [LANES-1:0] abort;
-  logic [LANES-1:0] close;
-  logic [OFFSET_W-1:0] first_offset[LANES];
-  logic [OFFSET_W-1:0] natural_last[LANES];
-  logic [OFFSET_W-1:0] last_offset[LANES];
-  logic [SAMPLES_PER_WORD-1:0] mask[LANES];
-  close_info_t close_info[LANES];
+  samples_t owned;
+  samples_t active;
+  samples_t ending;
+  samples_t cut;
+  samples_t close;
+  samples_t first_close;
+  logic running_on;
+  logic abort;
+  logic carry_out;
+  close_flags_t flags;
+  close_info_t info;
 
-  // Control pipeline
-  logic [SAMPLES_PER_WORD-1:0] mask_pipe_r[MASK_DELAY][LANES];
-  logic [LANES-1:0] first_pipe_r[FIRST_DELAY];
-  logic [LANES-1:0] close_pipe_r[CLOSE_DELAY];
-  close_info_t info_pipe_r[CLOSE_DELAY][LANES];
-  logic [TAG_W-1:0] tag_pipe_r[CLOSE_DELAY];
+  // Control stages
+  samples_t include_r[INCLUDE_DELAY];
+  samples_t select_r[SELECT_DELAY];
+  logic carry_out_r[SELECT_DELAY];
+  samples_t close_r[CLOSE_DELAY];
+  close_flags_t flags_r[CLOSE_DELAY];
+  close_info_t info_r[CLOSE_DELAY];
+  samples_t overlap_r;
 
   // Datapath
-  logic signed [PRODUCT_W-1:0] product[PARTS][SAMPLES_PER_WORD];
-  logic signed [SUM1_W-1:0] pair_sum[PARTS][PAIRS1];
-  logic signed [SUM1_W-1:0] sum1_r[LANES][PARTS][PAIRS1];
-  logic signed [SUM2_W-1:0] sum2_r[LANES][PARTS][PAIRS2];
-  logic signed [SUM3_W-1:0] sum3_r[LANES][PARTS];
-  logic [SLICES-1:0][SLICE_W-1:0] acc_slice_r[LANES][PARTS];
-  logic [SLICES-2:0] acc_carry_r[LANES][PARTS];
-  logic [SLICES-1:0][SLICE_W-1:0] addend[LANES][PARTS];
-  logic [SLICES-1:0][SLICE_W-1:0] slice_sum[LANES][PARTS];
-  logic [SLICES-2:0] slice_carry[LANES][PARTS];
-  logic signed [ACC_W-1:0] acc[LANES][PARTS];
-  logic [LANES-1:0] result_valid_r;
-  closed_window_t result_r[LANES];
+  scan_t product[PARTS][SAMPLES_PER_WORD];
+  logic signed [SCAN1_W-1:0] scan1_r[PARTS][SAMPLES_PER_WORD];
+  logic signed [SCAN2_W-1:0] scan2_r[PARTS][SAMPLES_PER_WORD];
+  scan_t scan3_r[PARTS][SAMPLES_PER_WORD];
+  scan_t held_r[PARTS][SAMPLES_PER_WORD];
+  scan_t selected[PARTS];
+  sliced_t sum[PARTS];
+  sliced_t acc_r[PARTS];
+  sliced_t acc_nxt[PARTS];
+  sliced_t first_r[PARTS];
+  samples_t first_select_r;
+  logic signed [ACC_W-1:0] first_sum[PARTS];
+  samples_t result_valid_r;
+  result_t result_r[SAMPLES_PER_WORD];
 
-  // Precompute the span as the command arrives
-  always_comb begin
-    arrival_valid  = i_window_cmd.valid && i_running && !i_stop;
-    arrival.offset = i_window_cmd.offset;
-    arrival.span   = SPAN_W'(i_window_cmd.offset) + SPAN_W'(i_window_cmd.arg[WINDOW_LEN_W-1:0]);
-  end
-
-  // Delay commands to their word, and drop those after the stop word
+  // Take the starts while running, and none for a word after the stop word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 0; stage < CMD_LEAD; stage++) begin
-        pending_valid_r[stage] <= 1'b0;
+      raw_start_r  <= '0;
+      span_start_r <= '0;
+    end else begin
+      raw_start_r  <= (i_running && !i_stop) ? i_window_cmd.start : '0;
+      span_start_r <= i_stop ? '0 : raw_start_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    raw_len_m1_r <= i_window_cmd.len_m1;
+    for (int offset = 0; offset < SAMPLES_PER_WORD; offset++) begin
+      span_r[offset] <= SPAN_W'(offset) + SPAN_W'(raw_len_m1_r[offset]);
+    end
+  end
+
+  // Find each sample's window among the word's starts and where that window ends
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      if (span_start_r[sample]) begin
+        owner_words[sample] = span_r[sample][SPAN_W-1:OFFSET_W];
+        owner_end[sample]   = span_r[sample][OFFSET_W-1:0];
+      end else if (sample > 0) begin
+        owner_words[sample] = owner_words[sample-1];
+        owner_end[sample]   = owner_end[sample-1];
+      end else begin
+        owner_words[sample] = '0;
+        owner_end[sample]   = '0;
+      end
+      incoming.active[sample] = ((span_start_r & below(sample + 1)) != '0) &&
+          ((owner_words[sample] != '0) || (owner_end[sample] >= OFFSET_W'(sample)));
+      incoming.ending[sample] = ((span_start_r & below(sample + 1)) != '0) &&
+          (owner_words[sample] == '0) && (owner_end[sample] == OFFSET_W'(sample));
+    end
+    incoming.words_left = owner_words[LAST] - 1'b1;
+    incoming.last_word  = (owner_words[LAST] == SPAN_WORDS_W'(1));
+    incoming.end_offset = owner_end[LAST];
+  end
+
+  // Carry the packed words to their word, dropping all after the stop word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < PACKED_DEPTH; stage++) begin
+        packed_start_r[stage] <= '0;
       end
     end else begin
-      pending_valid_r[0] <= arrival_valid;
-      for (int stage = 1; stage < CMD_LEAD; stage++) begin
-        pending_valid_r[stage] <= pending_valid_r[stage-1] && !i_stop;
+      packed_start_r[0] <= i_stop ? '0 : span_start_r;
+      for (int stage = 1; stage < PACKED_DEPTH; stage++) begin
+        packed_start_r[stage] <= i_stop ? '0 : packed_start_r[stage-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pending_r[0] <= arrival;
-    for (int stage = 1; stage < CMD_LEAD; stage++) begin
-      pending_r[stage] <= pending_r[stage-1];
+    packed_r[0] <= incoming;
+    for (int stage = 1; stage < PACKED_DEPTH; stage++) begin
+      packed_r[stage] <= packed_r[stage-1];
     end
   end
 
-  // Decide the lanes for this word
+  // Decide the word's include and close masks
   always_comb begin
-    seq_base = i_start ? '0 : seq_next_r;
-    opening = pending_valid_r[NOW];
-    new_lane = seq_base[0];
+    now = packed_r[NOW];
+    start = packed_start_r[NOW];
+    count = COUNT_W'($countones(start));
 
-    // A start on sample 0 of the next word cuts the open window at the end of this one, so look
-    // one stage ahead. After the stop word that start never happens.
-    next_at_zero = pending_valid_r[NEXT] && (pending_r[NEXT].offset == '0) && !i_stop;
+    // A start on sample 0 of the next word cuts the open window at the end of this one. After
+    // the stop word that start never happens.
+    next_at_zero = packed_start_r[NEXT][0] && !i_stop;
 
-    for (int lane = 0; lane < LANES; lane++) begin
-      starting[lane] = opening && (new_lane == lane[0]);
-      active[lane]   = starting[lane] || open_r[lane];
-
-      if (starting[lane]) begin
-        first_offset[lane] = pending_r[NOW].offset;
-        natural[lane] = (pending_r[NOW].span[SPAN_W-1:OFFSET_W] == '0);
-        natural_last[lane] = pending_r[NOW].span[OFFSET_W-1:0];
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      owned[sample] = (start & below(sample + 1)) != '0;
+      if (owned[sample]) begin
+        active[sample] = now.active[sample];
+        ending[sample] = now.ending[sample];
       end else begin
-        first_offset[lane] = '0;
-        natural[lane] = (left_r[lane] == '0);
-        natural_last[lane] = end_r[lane];
+        active[sample] = open_r && (!last_word_r || (end_offset_r >= OFFSET_W'(sample)));
+        ending[sample] = open_r && last_word_r && (end_offset_r == OFFSET_W'(sample));
       end
-
-      cut_now[lane] = open_r[lane] && opening && !starting[lane]
-          && (!natural[lane] || (natural_last[lane] >= pending_r[NOW].offset));
-      carry[lane] = active[lane] && !natural[lane] && !cut_now[lane];
-      cut_next[lane] = carry[lane] && next_at_zero;
-      abort[lane] = carry[lane] && i_stop;
-      open_nxt[lane] = carry[lane] && !next_at_zero && !i_stop;
-      close[lane] = active[lane] && !open_nxt[lane];
-
-      if (cut_now[lane]) begin
-        last_offset[lane] = pending_r[NOW].offset - 1'b1;
-      end else if (natural[lane]) begin
-        last_offset[lane] = natural_last[lane];
-      end else begin
-        last_offset[lane] = LAST_OFFSET;
-      end
-
-      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        mask[lane][sample] = active[lane]
-            && (OFFSET_W'(sample) >= first_offset[lane])
-            && (OFFSET_W'(sample) <= last_offset[lane]);
-      end
-
-      close_info[lane].last = last_offset[lane];
-      close_info[lane].truncated = cut_now[lane] || cut_next[lane];
-      close_info[lane].aborted = abort[lane];
-      close_info[lane].seq = starting[lane] ? seq_base : lane_seq_r[lane];
     end
+
+    for (int sample = 0; sample < LAST; sample ++) begin
+      cut[sample] = active[sample] && !ending[sample] && start[sample+1];
+    end
+    running_on = active[LAST] && !ending[LAST];
+    cut[LAST] = running_on && next_at_zero;
+    abort = running_on && i_stop;
+    carry_out = running_on && !next_at_zero && !i_stop;
+
+    close = ending | cut;
+    close[LAST] = ending[LAST] || cut[LAST] || abort;
+
+    // Add the carried sum at the first close, or carry it on through a word without one
+    first_close = close & (~close + 1'b1);
+    if (close == '0) begin
+      first_close[LAST] = 1'b1;
+    end
+
+    flags.truncated = cut;
+    flags.aborted = abort;
+    info.seq = open_r ? open_seq_r : next_seq_r;
+    info.word = i_word[TAG_W-1:0];
   end
 
   // Advance the window state
-  always_comb begin
-    seq_next_nxt = seq_base + SEQ_W'(opening);
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (starting[lane]) begin
-        left_nxt[lane] = pending_r[NOW].span[SPAN_W-1:OFFSET_W] - 1'b1;
-        end_nxt[lane] = pending_r[NOW].span[OFFSET_W-1:0];
-        lane_seq_nxt[lane] = seq_base;
-      end else begin
-        left_nxt[lane] = left_r[lane] - 1'b1;
-        end_nxt[lane] = end_r[lane];
-        lane_seq_nxt[lane] = lane_seq_r[lane];
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_next_r <= '0;
-      open_r <= '0;
-      cut_pending_r <= 1'b0;
-      overlap_r <= 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        left_r[lane] <= '0;
-        end_r[lane] <= '0;
-        lane_seq_r[lane] <= '0;
-      end
+      open_r <= 1'b0;
+      last_word_r <= 1'b0;
+      words_left_r <= '0;
+      end_offset_r <= '0;
+      open_seq_r <= '0;
+      next_seq_r <= '0;
     end else begin
-      seq_next_r <= seq_next_nxt;
-      open_r <= open_nxt;
-      cut_pending_r <= |cut_next;
-
-      // Count a truncation against the start that caused it, so two in one word pulse apart
-      overlap_r <= (|cut_now) || cut_pending_r;
-
-      for (int lane = 0; lane < LANES; lane++) begin
-        left_r[lane] <= left_nxt[lane];
-        end_r[lane] <= end_nxt[lane];
-        lane_seq_r[lane] <= lane_seq_nxt[lane];
+      open_r <= carry_out;
+      if (owned[LAST]) begin
+        last_word_r  <= now.last_word;
+        words_left_r <= now.words_left;
+        end_offset_r <= now.end_offset;
+        open_seq_r   <= next_seq_r + SEQ_W'(count) - 1'b1;
+      end else begin
+        last_word_r  <= (words_left_r == SPAN_WORDS_W'(1));
+        words_left_r <= words_left_r - 1'b1;
       end
+      next_seq_r <= i_start ? '0 : next_seq_r + SEQ_W'(count);
     end
   end
 
-  // Carry the decisions to the products
+  // Carry the decision to the products
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 0; stage < MASK_DELAY; stage++) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          mask_pipe_r[stage][lane] <= '0;
-        end
+      overlap_r <= '0;
+      for (int stage = 0; stage < INCLUDE_DELAY; stage++) begin
+        include_r[stage] <= '0;
       end
-      for (int stage = 0; stage < FIRST_DELAY; stage++) begin
-        first_pipe_r[stage] <= '0;
+      for (int stage = 0; stage < SELECT_DELAY; stage++) begin
+        select_r[stage] <= '0;
+        carry_out_r[stage] <= 1'b0;
       end
       for (int stage = 0; stage < CLOSE_DELAY; stage++) begin
-        close_pipe_r[stage] <= '0;
+        close_r[stage] <= '0;
+        flags_r[stage] <= '0;
       end
     end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        mask_pipe_r[0][lane] <= mask[lane];
+      overlap_r <= cut;
+      include_r[0] <= active;
+      select_r[0] <= first_close;
+      carry_out_r[0] <= carry_out;
+      close_r[0] <= close;
+      flags_r[0] <= flags;
+      for (int stage = 1; stage < INCLUDE_DELAY; stage++) begin
+        include_r[stage] <= include_r[stage-1];
       end
-      first_pipe_r[0] <= starting;
-      close_pipe_r[0] <= close;
-      for (int stage = 1; stage < MASK_DELAY; stage++) begin
-        mask_pipe_r[stage] <= mask_pipe_r[stage-1];
-      end
-      for (int stage = 1; stage < FIRST_DELAY; stage++) begin
-        first_pipe_r[stage] <= first_pipe_r[stage-1];
+      for (int stage = 1; stage < SELECT_DELAY; stage++) begin
+        select_r[stage] <= select_r[stage-1];
+        carry_out_r[stage] <= carry_out_r[stage-1];
       end
       for (int stage = 1; stage < CLOSE_DELAY; stage++) begin
-        close_pipe_r[stage] <= close_pipe_r[stage-1];
+        close_r[stage] <= close_r[stage-1];
+        flags_r[stage] <= flags_r[stage-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    info_pipe_r[0] <= close_info;
-    tag_pipe_r[0]  <= i_word[TAG_W-1:0];
+    info_r[0] <= info;
     for (int stage = 1; stage < CLOSE_DELAY; stage++) begin
-      info_pipe_r[stage] <= info_pipe_r[stage-1];
-      tag_pipe_r[stage]  <= tag_pipe_r[stage-1];
+      info_r[stage] <= info_r[stage-1];
     end
   end
 
-  // Add each pair of products once for both lanes
+  // Zero the excluded products
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      product[PART_I][sample] = $signed(i_prod_i[sample]);
-      product[PART_Q][sample] = $signed(i_prod_q[sample]);
+      product[PART_I][sample] = include_r[INCLUDE_DELAY-1][sample] ?
+          SCAN3_W'($signed(i_prod_i[sample])) : '0;
+      product[PART_Q][sample] = include_r[INCLUDE_DELAY-1][sample] ?
+          SCAN3_W'($signed(i_prod_q[sample])) : '0;
     end
+  end
+
+  // Form the prefix sums, one level a stage. A sum restarts on the sample after each close,
+  // so the sum at a close covers its own window's samples of the word alone.
+  always_ff @(posedge i_clk) begin
     for (int part = 0; part < PARTS; part++) begin
-      for (int pair = 0; pair < PAIRS1; pair++) begin
-        pair_sum[part][pair] =
-            SUM1_W'(add_sums(SUM3_W'(product[part][2*pair]), SUM3_W'(product[part][2*pair+1])));
-      end
-    end
-  end
-
-  // Sum pairs, one level a stage, with each lane's mask applied after the first add, so the
-  // mask fan-out does not delay the carry chain
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        for (int pair = 0; pair < PAIRS1; pair++) begin
-          unique case (mask_pipe_r[MASK_DELAY-1][lane][2*pair+:2])
-            2'b11:   sum1_r[lane][part][pair] <= pair_sum[part][pair];
-            2'b01:   sum1_r[lane][part][pair] <= SUM1_W'(product[part][2*pair]);
-            2'b10:   sum1_r[lane][part][pair] <= SUM1_W'(product[part][2*pair+1]);
-            default: sum1_r[lane][part][pair] <= '0;
-          endcase
-        end
-        for (int pair = 0; pair < PAIRS2; pair++) begin
-          sum2_r[lane][part][pair] <= SUM2_W'(
-              add_sums(SUM3_W'(sum1_r[lane][part][2*pair]), SUM3_W'(sum1_r[lane][part][2*pair+1])));
-        end
-        sum3_r[lane][part] <= add_sums(
-            SUM3_W'(sum2_r[lane][part][0]), SUM3_W'(sum2_r[lane][part][1])
-        );
-      end
-    end
-  end
-
-  // Accumulate in slices, restarting on the first word of a window. The carry out of a
-  // slice enters the next one a cycle later, so no carry runs more than a slice in a cycle,
-  // and the sum takes the carries still pending on its way to the result.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        logic [SLICES-1:0] carry_in;
-        logic [SLICES-1:0][SLICE_W-1:0] pending;
-        addend[lane][part] = ACC_W'(sum3_r[lane][part]);
-        carry_in = {acc_carry_r[lane][part], 1'b0};
-        for (int slice = 0; slice < SLICES - 1; slice++) begin
-          {slice_carry[lane][part][slice], slice_sum[lane][part][slice]} =
-              (SLICE_W + 1)'(acc_slice_r[lane][part][slice]) +
-              (SLICE_W + 1)'(addend[lane][part][slice]) + (SLICE_W + 1)'(carry_in[slice]);
-        end
-        slice_sum[lane][part][SLICES-1] = acc_slice_r[lane][part][SLICES-1] +
-            addend[lane][part][SLICES-1] + SLICE_W'(carry_in[SLICES-1]);
-
-        pending = '0;
-        for (int slice = 1; slice < SLICES; slice++) begin
-          pending[slice] = SLICE_W'(carry_in[slice]);
-        end
-        acc[lane][part] = acc_slice_r[lane][part] + pending;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int part = 0; part < PARTS; part++) begin
-        if (first_pipe_r[FIRST_DELAY-1][lane]) begin
-          acc_slice_r[lane][part] <= addend[lane][part];
-          acc_carry_r[lane][part] <= '0;
+      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+        if (sample % 2 == 1 && !close_r[INCLUDE_DELAY-1][sample-1]) begin
+          scan1_r[part][sample] <=
+              SCAN1_W'(add_split(product[part][sample], product[part][sample-1]));
         end else begin
-          acc_slice_r[lane][part] <= slice_sum[lane][part];
-          acc_carry_r[lane][part] <= slice_carry[lane][part];
+          scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
         end
       end
     end
   end
 
-  // Register the results of closing windows
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < PARTS; part++) begin
+      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+        if (sample % 4 >= 2 && ((close_r[INCLUDE_DELAY] & between(
+                sample / 4 * 4 + 1, sample - 1
+            )) == '0)) begin
+          scan2_r[part][sample] <= SCAN2_W
+              '(add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1])));
+        end else begin
+          scan2_r[part][sample] <= SCAN2_W'(scan1_r[part][sample]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < PARTS; part++) begin
+      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+        if (sample >= 4 && ((close_r[INCLUDE_DELAY+1] & between(3, sample - 1)) == '0)) begin
+          scan3_r[part][sample] <=
+              add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
+        end else begin
+          scan3_r[part][sample] <= scan_t'(scan2_r[part][sample]);
+        end
+      end
+    end
+  end
+
+  // Add the carried sum to the first close, or to the whole word when none closes
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      selected[part] = '0;
+      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+        if (select_r[SELECT_DELAY-1][sample]) begin
+          selected[part] = selected[part] | scan3_r[part][sample];
+        end
+      end
+      sum[part] = add_sliced(acc_r[part], ACC_W'(selected[part]));
+
+      if (!carry_out_r[SELECT_DELAY-1]) begin
+        acc_nxt[part] = '0;
+      end else if (close_r[SELECT_DELAY-1] != '0) begin
+        acc_nxt[part] = widen(scan3_r[part][LAST]);
+      end else begin
+        acc_nxt[part] = sum[part];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int part = 0; part < PARTS; part++) begin
+      acc_r[part]   <= acc_nxt[part];
+      first_r[part] <= sum[part];
+      held_r[part]  <= scan3_r[part];
+    end
+    first_select_r <= select_r[SELECT_DELAY-1];
+  end
+
+  // Register the closes with their sums
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      first_sum[part] = resolve(first_r[part]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_valid_r <= '0;
     end else begin
-      result_valid_r <= close_pipe_r[CLOSE_DELAY-1];
+      result_valid_r <= close_r[CLOSE_DELAY-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      result_r[lane].word <= tag_pipe_r[CLOSE_DELAY-1];
-      result_r[lane].info <= info_pipe_r[CLOSE_DELAY-1][lane];
-      result_r[lane].i <= acc[lane][PART_I];
-      result_r[lane].q <= acc[lane][PART_Q];
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      result_r[sample].word <= info_r[CLOSE_DELAY-1].word;
+      result_r[sample].seq <= info_r[CLOSE_DELAY-1].seq + SEQ_W'($countones(
+          close_r[CLOSE_DELAY-1] & below(sample)
+      ));
+      result_r[sample].truncated <= flags_r[CLOSE_DELAY-1].truncated[sample];
+      result_r[sample].aborted <= (sample == LAST) && flags_r[CLOSE_DELAY-1].aborted;
+      if (first_select_r[sample]) begin
+        result_r[sample].i <= first_sum[PART_I];
+        result_r[sample].q <= first_sum[PART_Q];
+      end else begin
+        result_r[sample].i <= ACC_W'(held_r[PART_I][sample]);
+        result_r[sample].q <= ACC_W'(held_r[PART_Q][sample]);
+      end
     end
   end
 
   // Leave the state and leak bits to the discriminator
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      o_result[lane].valid = result_valid_r[lane];
-      o_result[lane].word = result_r[lane].word;
-      o_result[lane].offset = result_r[lane].info.last;
-      o_result[lane].seq = result_r[lane].info.seq;
-      o_result[lane].truncated = result_r[lane].info.truncated;
-      o_result[lane].aborted = result_r[lane].info.aborted;
-      o_result[lane].state = 1'b0;
-      o_result[lane].leak = 1'b0;
-      o_result[lane].i = result_r[lane].i;
-      o_result[lane].q = result_r[lane].q;
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      o_close[sample].valid = result_valid_r[sample];
+      o_close[sample].word = result_r[sample].word;
+      o_close[sample].offset = OFFSET_W'(sample);
+      o_close[sample].seq = result_r[sample].seq;
+      o_close[sample].truncated = result_r[sample].truncated;
+      o_close[sample].aborted = result_r[sample].aborted;
+      o_close[sample].state = 1'b0;
+      o_close[sample].leak = 1'b0;
+      o_close[sample].i = result_r[sample].i;
+      o_close[sample].q = result_r[sample].q;
     end
   end
 
   assign o_overlap = overlap_r;
 
-  // A new window never lands on an open lane
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) opening |-> !open_r[new_lane]);
+  // A start on sample 0 never finds a window open, because it cut that window a word earlier
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> !start[0]);
 
-  // At most one window runs across a word boundary
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(open_r[0] && open_r[1]));
+  // Windows closed in a word are those open into it and started in it, less the one left open
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      close
+  ) == 32'(open_r) + $countones(
+      start
+  ) - 32'(carry_out));
 
-  // A run starts with every lane closed
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> open_r == '0);
-
-  // Two closes in one word belong to the old window and the one starting after it
+  // A close is either the window's own last sample or a cut, and lies inside a window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close[0] && close[1] |->
-      (starting[0] && !starting[1] && (first_offset[0] > last_offset[1]))
-      || (starting[1] && !starting[0] && (first_offset[1] > last_offset[0])));
+    ((ending & cut) == '0) && ((close & ~active) == '0));
 
-  // Every close gives one result, BOXCAR_LATENCY cycles after its word
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks
+  // A run starts with no window open
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r);
+
+  // Only a window left open at the end of the word carries a sum
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !carry_out_r[SELECT_DELAY-1] |=> (acc_r[PART_I] == '0) && (acc_r[PART_Q] == '0));
+
+  for (genvar sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin : g_sample_checks
+    // Closes leave BOXCAR_LATENCY cycles after their word, with sums within full scale
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close[lane] |-> ##BOXCAR_LATENCY result_valid_r[lane]);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid_r[lane] |-> $past(
-        close[lane], BOXCAR_LATENCY
-    ));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[lane] |->
-        (result_r[lane].word == TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY))));
+      result_valid_r[sample] |->
+        (result_r[sample].word == TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY))));
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[lane] |->
-        (result_r[lane].i <= ACC_LIMIT) && (result_r[lane].i >= -ACC_LIMIT)
-        && (result_r[lane].q <= ACC_LIMIT) && (result_r[lane].q >= -ACC_LIMIT));
+      result_valid_r[sample] |->
+        (result_r[sample].i <= ACC_LIMIT) && (result_r[sample].i >= -ACC_LIMIT)
+        && (result_r[sample].q <= ACC_LIMIT) && (result_r[sample].q >= -ACC_LIMIT));
 
-    for (genvar sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin : g_sample_checks
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        mask_pipe_r[MASK_DELAY-1][lane][sample] |->
-          ((PRODUCT_W + 1)'(product[PART_I][sample]) <= PRODUCT_LIMIT)
-          && ((PRODUCT_W + 1)'(product[PART_I][sample]) >= -PRODUCT_LIMIT)
-          && ((PRODUCT_W + 1)'(product[PART_Q][sample]) <= PRODUCT_LIMIT)
-          && ((PRODUCT_W + 1)'(product[PART_Q][sample]) >= -PRODUCT_LIMIT));
-    end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      close[sample] |-> ##BOXCAR_LATENCY result_valid_r[sample]);
+
+    // Included products stay within the mixer's full scale
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      include_r[INCLUDE_DELAY-1][sample] |->
+        ((PRODUCT_W + 1)'($signed(
+        i_prod_i[sample]
+    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
+        i_prod_i[sample]
+    )) >= -PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
+        i_prod_q[sample]
+    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
+        i_prod_q[sample]
+    )) >= -PRODUCT_LIMIT));
   end
 
 `ifndef SYNTHESIS
-  // Count windows opened and results given, for the checks alone
+  // Count windows opened and closes given, for the checks alone
   logic [31:0] opened_count_r;
-  logic [31:0] result_count_r;
+  logic [31:0] closed_count_r;
   logic signed [TAG_W-1:0] command_lead;
 
   assign command_lead = tag_diff(i_window_cmd.word, i_word[TAG_W-1:0]);
@@ -479,23 +576,23 @@ module etq_boxcar
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       opened_count_r <= '0;
-      result_count_r <= '0;
+      closed_count_r <= '0;
     end else begin
-      opened_count_r <= opened_count_r + 32'(opening);
-      result_count_r <= result_count_r + 32'(result_valid_r[0]) + 32'(result_valid_r[1]);
+      opened_count_r <= opened_count_r + 32'($countones(start));
+      closed_count_r <= closed_count_r + 32'($countones(result_valid_r));
     end
   end
 
-  // Commands arrive CMD_LEAD cycles ahead, one a word, only while running
+  // Starts arrive CMD_LEAD cycles ahead of their word, only while running
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_window_cmd.valid |-> i_running && !i_stop && (command_lead == TAG_W'(CMD_LEAD)));
+    (i_window_cmd.start != '0) |-> i_running && !i_stop && (command_lead == TAG_W'(CMD_LEAD)));
 
-  // Every opened window has given its result once the stop word has drained
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) result_count_r <= opened_count_r);
+  // Every opened window has closed once the stop word has drained
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_count_r <= opened_count_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_stop, BOXCAR_LATENCY + 1
-  ) |-> (opened_count_r == result_count_r));
+  ) |-> (opened_count_r == closed_count_r));
 `endif
 
 endmodule
