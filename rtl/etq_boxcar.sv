@@ -31,7 +31,8 @@ module etq_boxcar
   localparam int SCAN1_W = PRODUCT_W + 1;
   localparam int SCAN2_W = PRODUCT_W + 2;
   localparam int SCAN3_W = PRODUCT_W + 3;
-  localparam int SCAN_LOW_W = SCAN3_W / 2;
+  localparam int SCAN_CHUNK_W = 7;
+  localparam int SCAN_CHUNKS = SCAN3_W / SCAN_CHUNK_W;
 
   // Accumulator slices with the carries between them held pending
   localparam int SLICES = 3;
@@ -87,16 +88,26 @@ module etq_boxcar
     logic [SLICES-2:0]              carries;
   } sliced_t;
 
-  // Add in two halves and select the upper one by the carry between them. Synthesis built
-  // plain adders of this width as ripple chains, which missed the clock.
+  // Add in chunks, each formed with and without a carry in and picked by the carry from the
+  // chunk below, so no carry runs the whole width. Synthesis built plain adders of this width
+  // as ripple chains, which missed the clock.
   function automatic scan_t add_split(input scan_t a, input scan_t b);
-    logic [SCAN_LOW_W:0] low;
-    logic [SCAN3_W-SCAN_LOW_W-1:0] high;
-    logic [SCAN3_W-SCAN_LOW_W-1:0] high_carried;
-    low = {1'b0, a[SCAN_LOW_W-1:0]} + {1'b0, b[SCAN_LOW_W-1:0]};
-    high = a[SCAN3_W-1:SCAN_LOW_W] + b[SCAN3_W-1:SCAN_LOW_W];
-    high_carried = a[SCAN3_W-1:SCAN_LOW_W] + b[SCAN3_W-1:SCAN_LOW_W] + 1'b1;
-    return {low[SCAN_LOW_W] ? high_carried : high, low[SCAN_LOW_W-1:0]};
+    logic [SCAN_CHUNKS-1:0][SCAN_CHUNK_W-1:0] a_chunks;
+    logic [SCAN_CHUNKS-1:0][SCAN_CHUNK_W-1:0] b_chunks;
+    logic [SCAN_CHUNKS-1:0][SCAN_CHUNK_W-1:0] sum;
+    logic [SCAN_CHUNK_W:0] plain;
+    logic [SCAN_CHUNK_W:0] carried;
+    logic carry;
+    a_chunks = a;
+    b_chunks = b;
+    carry = 1'b0;
+    for (int chunk = 0; chunk < SCAN_CHUNKS; chunk++) begin
+      plain = {1'b0, a_chunks[chunk]} + {1'b0, b_chunks[chunk]};
+      carried = {1'b0, a_chunks[chunk]} + {1'b0, b_chunks[chunk]} + 1'b1;
+      sum[chunk] = carry ? carried[SCAN_CHUNK_W-1:0] : plain[SCAN_CHUNK_W-1:0];
+      carry = carry ? carried[SCAN_CHUNK_W] : plain[SCAN_CHUNK_W];
+    end
+    return sum;
   endfunction
 
   // Add slice by slice and leave each carry pending for the slice above
@@ -148,6 +159,10 @@ module etq_boxcar
     $error("boxcar stages do not add up to BOXCAR_LATENCY");
   end
 
+  if (SCAN_CHUNKS * SCAN_CHUNK_W != SCAN3_W) begin : g_chunk_check
+    $error("prefix sum chunks do not fill the sum");
+  end
+
   // Command stages
   samples_t raw_start_r;
   logic [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] raw_len_m1_r;
@@ -195,6 +210,12 @@ module etq_boxcar
 
   // Datapath
   scan_t product[PARTS][SAMPLES_PER_WORD];
+  scan_t join1[PARTS][SAMPLES_PER_WORD];
+  scan_t join2[PARTS][SAMPLES_PER_WORD];
+  scan_t join3[PARTS][SAMPLES_PER_WORD];
+  samples_t take_low;
+  samples_t take_level2;
+  samples_t take_level3;
   logic signed [SCAN1_W-1:0] scan1_r[PARTS][SAMPLES_PER_WORD];
   logic signed [SCAN2_W-1:0] scan2_r[PARTS][SAMPLES_PER_WORD];
   scan_t scan3_r[PARTS][SAMPLES_PER_WORD];
@@ -382,55 +403,52 @@ module etq_boxcar
     end
   end
 
-  // Zero the excluded products
+  // Add neighbours first and apply the masks after the adders, so that the mask fan-out does
+  // not delay the carry chains
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      product[PART_I][sample] = include_r[INCLUDE_DELAY-1][sample] ?
-          SCAN3_W'($signed(i_prod_i[sample])) : '0;
-      product[PART_Q][sample] = include_r[INCLUDE_DELAY-1][sample] ?
-          SCAN3_W'($signed(i_prod_q[sample])) : '0;
+      product[PART_I][sample] = scan_t'($signed(i_prod_i[sample]));
+      product[PART_Q][sample] = scan_t'($signed(i_prod_q[sample]));
     end
-  end
-
-  // Form the prefix sums, one level a stage. A sum restarts on the sample after each close,
-  // so the sum at a close covers its own window's samples of the word alone.
-  always_ff @(posedge i_clk) begin
     for (int part = 0; part < PARTS; part++) begin
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        if (sample % 2 == 1 && !close_r[INCLUDE_DELAY-1][sample-1]) begin
-          scan1_r[part][sample] <=
-              SCAN1_W'(add_split(product[part][sample], product[part][sample-1]));
-        end else begin
-          scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
-        end
+        join1[part][sample] = add_split(product[part][sample], product[part][sample/2*2]);
+        join2[part][sample] =
+            add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1]));
+        join3[part][sample] = add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int part = 0; part < PARTS; part++) begin
-      for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        if (sample % 4 >= 2 && ((close_r[INCLUDE_DELAY] & between(
-                sample / 4 * 4 + 1, sample - 1
-            )) == '0)) begin
-          scan2_r[part][sample] <= SCAN2_W
-              '(add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1])));
-        end else begin
-          scan2_r[part][sample] <= SCAN2_W'(scan1_r[part][sample]);
-        end
-      end
+  // Restart the prefix sums on the sample after each close, so the sum at a close covers its
+  // own window's samples of the word alone
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      take_low[sample] = (sample % 2 == 1) && include_r[INCLUDE_DELAY-1][sample/2*2]
+          && !close_r[INCLUDE_DELAY-1][sample/2*2];
+      take_level2[sample] = (sample % 4 >= 2) &&
+          ((close_r[INCLUDE_DELAY] & between(sample / 4 * 4 + 1, sample - 1)) == '0);
+      take_level3[sample] = (sample >= 4) &&
+          ((close_r[INCLUDE_DELAY+1] & between(3, sample - 1)) == '0);
     end
   end
 
+  // Form the prefix sums, one level a stage
   always_ff @(posedge i_clk) begin
     for (int part = 0; part < PARTS; part++) begin
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        if (sample >= 4 && ((close_r[INCLUDE_DELAY+1] & between(3, sample - 1)) == '0)) begin
-          scan3_r[part][sample] <=
-              add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
-        end else begin
-          scan3_r[part][sample] <= scan_t'(scan2_r[part][sample]);
-        end
+        unique case ({
+          include_r[INCLUDE_DELAY-1][sample], take_low[sample]
+        })
+          2'b11:   scan1_r[part][sample] <= SCAN1_W'(join1[part][sample]);
+          2'b10:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
+          2'b01:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample/2*2]);
+          default: scan1_r[part][sample] <= '0;
+        endcase
+        scan2_r[part][sample] <= take_level2[sample] ? SCAN2_W'(join2[part][sample])
+                                                      : SCAN2_W'(scan1_r[part][sample]);
+        scan3_r[part][sample] <= take_level3[sample] ? join3[part][sample]
+                                                      : scan_t'(scan2_r[part][sample]);
       end
     end
   end
