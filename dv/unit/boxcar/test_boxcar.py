@@ -165,6 +165,48 @@ async def test_start_after_reset(dut):
     await run_plan(dut, plan, lambda p, r: expect(p, r, run, {0: (0, False, False)}))
 
 
+@cocotb.test()
+async def test_sums_near_zero(dut):
+    """Small products make sums that cross zero, so carries run through whole slices."""
+    plan = Plan("sums_near_zero", seed=19)
+    plan.idle(2)
+    rng = plan.rng
+    starts = {}
+    sample = 1
+    while sample < 8 * 3000:
+        length = rng.choice([rng.randint(1, 8), rng.randint(9, 40), rng.randint(41, 200)])
+        starts[sample] = length
+        sample += length + rng.choice([0, 0, 0, 1, 5])
+
+    def small(samples):
+        return (plan.np_rng.integers(-3, 4, samples), plan.np_rng.integers(-3, 4, samples))
+
+    plan.run(starts, stop_word=3001, products=small)
+    await run_plan(dut, plan)
+
+
+@cocotb.test()
+async def test_sequence_wrap(dut):
+    """Window numbers wrap at 2^16 within a run and restart at 0 in the next run."""
+    plan = Plan("sequence_wrap", seed=20)
+    plan.idle(2)
+    count = (1 << 16) + 700
+    starts = {}
+    sample = 0
+    for index in range(count):
+        length = 1 if index % 3 else 2
+        starts[sample] = length
+        sample += length
+    plan.run(starts, stop_word=sample // SAMPLES_PER_WORD + 1)
+    plan.run({8 * 2 + 5: 9, 8 * 3 + 6: 1}, stop_word=5)
+
+    def intent(p, r):
+        assert p.runs[0].windows[-1].seq == (count - 1) % (1 << 16)
+        assert p.runs[1].windows[0].seq == 0
+
+    await run_plan(dut, plan, intent)
+
+
 def random_starts(rng, words, mode):
     """A random window program: at most eight starts per word, any lengths."""
     starts = {}
@@ -187,7 +229,7 @@ def random_starts(rng, words, mode):
             gap = rng.choice([1, 1, 1, 2, 3, length, length + 1, rng.randint(1, 40)])
         else:
             gap = rng.choice([1, 2, 5, length, length + rng.randint(1, 20), rng.randint(1, 400)])
-        sample += max(1, min(gap, 20000))
+        sample += max(1, min(gap, 5000))
     return starts
 
 
@@ -196,16 +238,20 @@ async def test_random_programs(dut):
     """Random window programs with random STOP, several runs each, on fixed seeds."""
     modes = ["back to back", "dense", "mixed"]
     total = 0
-    for seed in range(1, 13):
+    for seed in range(1, 41):
         plan = Plan(f"random_{seed}", seed=1000 + seed)
         rng = plan.rng
         plan.idle(rng.randint(0, 5))
         for _ in range(rng.randint(2, 4)):
-            words = rng.randint(20, 700)
+            words = rng.randint(20, 1500)
             starts = random_starts(rng, words, modes[rng.randrange(3)])
             # STOP at the end of the program or in the middle of it
             stop_word = words + 3 if rng.random() < 0.3 else rng.randint(0, words)
-            plan.run(starts, stop_word=stop_word)
+            small = None
+            if rng.random() < 0.3:
+                def small(samples, generator=plan.np_rng):
+                    return (generator.integers(-5, 6, samples), generator.integers(-5, 6, samples))
+            plan.run(starts, stop_word=stop_word, products=small)
             plan.idle(rng.randint(0, 3))
         _, reference = await run_plan(dut, plan)
         total += reference.windows
