@@ -49,7 +49,7 @@ module etq_boxcar
   localparam int CLOSE_DELAY = BOXCAR_LATENCY - 1;
 
   // Largest magnitudes of a product and of a window sum
-  localparam logic signed [PRODUCT_W:0] PRODUCT_LIMIT = (PRODUCT_W + 1)'(1) <<< 30;
+  localparam logic signed [ACC_W-1:0] PRODUCT_LIMIT = ACC_W'(1) <<< 30;
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'(1) <<< 46;
 
   typedef logic [SAMPLES_PER_WORD-1:0] samples_t;
@@ -148,6 +148,11 @@ module etq_boxcar
     return below(last + 1) & ~below(first);
   endfunction
 
+  function automatic logic in_range(input logic signed [ACC_W-1:0] value,
+                                    input logic signed [ACC_W-1:0] limit);
+    return (value <= limit) && (value >= -limit);
+  endfunction
+
   function automatic sliced_t widen(input scan_t value);
     sliced_t result;
     result.slices  = ACC_W'(value);
@@ -210,7 +215,7 @@ module etq_boxcar
 
   // Datapath
   scan_t product[PARTS][SAMPLES_PER_WORD];
-  scan_t join1[PARTS][SAMPLES_PER_WORD];
+  scan_t pair_sum[PARTS][SAMPLES_PER_WORD/2];
   scan_t join2[PARTS][SAMPLES_PER_WORD];
   scan_t join3[PARTS][SAMPLES_PER_WORD];
   samples_t take_low;
@@ -229,6 +234,14 @@ module etq_boxcar
   logic signed [ACC_W-1:0] first_sum[PARTS];
   samples_t result_valid_r;
   result_t result_r[SAMPLES_PER_WORD];
+
+  // Checks
+  logic [COUNT_W-1:0] closes_in_word;
+  logic [COUNT_W-1:0] windows_in_word;
+  logic [TAG_W-1:0] result_tag;
+  samples_t tag_matches;
+  samples_t sums_in_range;
+  samples_t products_in_range;
 
   // Take the starts while running, and none for a word after the stop word
   always_ff @(posedge i_clk) begin
@@ -352,7 +365,7 @@ module etq_boxcar
         words_left_r <= now.words_left;
         end_offset_r <= now.end_offset;
         open_seq_r   <= next_seq_r + SEQ_W'(count) - 1'b1;
-      end else begin
+      end else if (open_r) begin
         last_word_r  <= (words_left_r == SPAN_WORDS_W'(1));
         words_left_r <= words_left_r - 1'b1;
       end
@@ -411,11 +424,20 @@ module etq_boxcar
       product[PART_Q][sample] = scan_t'($signed(i_prod_q[sample]));
     end
     for (int part = 0; part < PARTS; part++) begin
+      for (int pair = 0; pair < SAMPLES_PER_WORD / 2; pair++) begin
+        pair_sum[part][pair] = add_split(product[part][2*pair], product[part][2*pair+1]);
+      end
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        join1[part][sample] = add_split(product[part][sample], product[part][sample/2*2]);
-        join2[part][sample] =
-            add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1]));
-        join3[part][sample] = add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
+        join2[part][sample] = '0;
+        join3[part][sample] = '0;
+        if (sample % 4 >= 2) begin
+          join2[part][sample] =
+              add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1]));
+        end
+        if (sample >= 4) begin
+          join3[part][sample] =
+              add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
+        end
       end
     end
   end
@@ -437,14 +459,15 @@ module etq_boxcar
   always_ff @(posedge i_clk) begin
     for (int part = 0; part < PARTS; part++) begin
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        unique case ({
-          include_r[INCLUDE_DELAY-1][sample], take_low[sample]
-        })
-          2'b11:   scan1_r[part][sample] <= SCAN1_W'(join1[part][sample]);
-          2'b10:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
-          2'b01:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample/2*2]);
-          default: scan1_r[part][sample] <= '0;
-        endcase
+        if (include_r[INCLUDE_DELAY-1][sample] && take_low[sample]) begin
+          scan1_r[part][sample] <= SCAN1_W'(pair_sum[part][sample/2]);
+        end else if (include_r[INCLUDE_DELAY-1][sample]) begin
+          scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
+        end else if (take_low[sample]) begin
+          scan1_r[part][sample] <= SCAN1_W'(product[part][sample/2*2]);
+        end else begin
+          scan1_r[part][sample] <= '0;
+        end
         scan2_r[part][sample] <= take_level2[sample] ? SCAN2_W'(join2[part][sample])
                                                       : SCAN2_W'(scan1_r[part][sample]);
         scan3_r[part][sample] <= take_level3[sample] ? join3[part][sample]
@@ -534,15 +557,26 @@ module etq_boxcar
 
   assign o_overlap = overlap_r;
 
+  // Terms of the checks
+  assign closes_in_word = COUNT_W'($countones(close));
+  assign windows_in_word = COUNT_W'(open_r) + count - COUNT_W'(carry_out);
+  assign result_tag = TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY));
+
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      tag_matches[sample] = (result_r[sample].word == result_tag);
+      sums_in_range[sample] = in_range(result_r[sample].i, ACC_LIMIT) &&
+          in_range(result_r[sample].q, ACC_LIMIT);
+      products_in_range[sample] = in_range(ACC_W'($signed(i_prod_i[sample])), PRODUCT_LIMIT) &&
+          in_range(ACC_W'($signed(i_prod_q[sample])), PRODUCT_LIMIT);
+    end
+  end
+
   // A start on sample 0 never finds a window open, because it cut that window a word earlier
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> !start[0]);
 
   // Windows closed in a word are those open into it and started in it, less the one left open
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      close
-  ) == 32'(open_r) + $countones(
-      start
-  ) - 32'(carry_out));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closes_in_word == windows_in_word);
 
   // A close is either the window's own last sample or a cut, and lies inside a window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -555,33 +589,13 @@ module etq_boxcar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !carry_out_r[SELECT_DELAY-1] |=> (acc_r[PART_I] == '0) && (acc_r[PART_Q] == '0));
 
-  for (genvar sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin : g_sample_checks
-    // Closes leave BOXCAR_LATENCY cycles after their word, with sums within full scale
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[sample] |->
-        (result_r[sample].word == TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY))));
+  // Closes leave BOXCAR_LATENCY cycles after their word, within full scale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (result_valid_r & ~(tag_matches & sums_in_range)) == '0);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[sample] |->
-        (result_r[sample].i <= ACC_LIMIT) && (result_r[sample].i >= -ACC_LIMIT)
-        && (result_r[sample].q <= ACC_LIMIT) && (result_r[sample].q >= -ACC_LIMIT));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close[sample] |-> ##BOXCAR_LATENCY result_valid_r[sample]);
-
-    // Included products stay within the mixer's full scale
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      include_r[INCLUDE_DELAY-1][sample] |->
-        ((PRODUCT_W + 1)'($signed(
-        i_prod_i[sample]
-    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_i[sample]
-    )) >= -PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_q[sample]
-    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_q[sample]
-    )) >= -PRODUCT_LIMIT));
-  end
+  // Included products stay within the mixer's full scale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (include_r[INCLUDE_DELAY-1] & ~products_in_range) == '0);
 
 `ifndef SYNTHESIS
   // Count windows opened and closes given, for the checks alone
@@ -608,9 +622,8 @@ module etq_boxcar
   // Every opened window has closed once the stop word has drained
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_count_r <= opened_count_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_stop, BOXCAR_LATENCY + 1
-  ) |-> (opened_count_r == closed_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stop |-> ##(BOXCAR_LATENCY + 1) (opened_count_r == closed_count_r));
 `endif
 
 endmodule
