@@ -30,7 +30,7 @@ Units
    * - ``etq_mixer``
      - Real ADC sample times complex LO, full 32-bit products
    * - ``etq_boxcar``
-     - Window control, two lanes per tone, edge masks, 48-bit accumulators
+     - Window control, per-sample include and close masks, prefix sums, carried 48-bit sum
    * - ``etq_discriminator``
      - Shift and saturate, projection, two thresholds, one per lane
    * - ``etq_readout_line``
@@ -115,6 +115,19 @@ Readout pipeline
 ``o_result[t][lane]`` carries a one-cycle ``etq_result_t`` with the close word
 tag, close offset, sequence number and flags. Both lanes of a tone may be valid
 in one cycle, and then the one with the higher offset is the later window.
+
+Each tone's ``etq_boxcar`` decides word ``W`` in cycle ``W`` from the word's
+starts, the window left open by word ``W - 1`` and a start on sample 0 of word
+``W + 1``, which cuts the open window at offset 7 of word ``W``. The decision is
+an include mask and a close mask over the eight samples, and at most one window
+stays open into the next word. In cycles ``W + 3`` to ``W + 5`` the excluded
+products are zeroed and the word's prefix sums are formed, restarting after
+every close, so the prefix at a close is that window's sum within the word. The
+first close of the word also adds the sum carried in from earlier words. You see
+the window that closed on offset ``k`` of word ``W`` in ``o_close[k]`` in cycle
+``W + 8`` (``BOXCAR_LATENCY``), with its close word tag, sequence number and
+flags, and with ``state`` and ``leak`` zero. ``o_overlap`` has one bit set for
+each window that closes truncated in word ``W``, in cycle ``W + 1``.
 
 Branch path
 -----------
