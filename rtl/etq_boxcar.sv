@@ -75,7 +75,6 @@ module etq_boxcar
   } close_info_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]        word;
     logic [SEQ_W-1:0]        seq;
     logic                    truncated;
     logic                    aborted;
@@ -233,13 +232,13 @@ module etq_boxcar
   samples_t first_select_r;
   logic signed [ACC_W-1:0] first_sum[PARTS];
   samples_t result_valid_r;
+  logic [TAG_W-1:0] result_word_r;
   result_t result_r[SAMPLES_PER_WORD];
 
   // Checks
   logic [COUNT_W-1:0] closes_in_word;
   logic [COUNT_W-1:0] windows_in_word;
   logic [TAG_W-1:0] result_tag;
-  samples_t tag_matches;
   samples_t sums_in_range;
   samples_t products_in_range;
 
@@ -522,8 +521,8 @@ module etq_boxcar
   end
 
   always_ff @(posedge i_clk) begin
+    result_word_r <= info_r[CLOSE_DELAY-1].word;
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      result_r[sample].word <= info_r[CLOSE_DELAY-1].word;
       result_r[sample].seq <= info_r[CLOSE_DELAY-1].seq + SEQ_W'($countones(
           close_r[CLOSE_DELAY-1] & below(sample)
       ));
@@ -543,7 +542,7 @@ module etq_boxcar
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       o_close[sample].valid = result_valid_r[sample];
-      o_close[sample].word = result_r[sample].word;
+      o_close[sample].word = result_word_r;
       o_close[sample].offset = OFFSET_W'(sample);
       o_close[sample].seq = result_r[sample].seq;
       o_close[sample].truncated = result_r[sample].truncated;
@@ -564,7 +563,6 @@ module etq_boxcar
 
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      tag_matches[sample] = (result_r[sample].word == result_tag);
       sums_in_range[sample] = in_range(result_r[sample].i, ACC_LIMIT) &&
           in_range(result_r[sample].q, ACC_LIMIT);
       products_in_range[sample] = in_range(ACC_W'($signed(i_prod_i[sample])), PRODUCT_LIMIT) &&
@@ -591,7 +589,8 @@ module etq_boxcar
 
   // Closes leave BOXCAR_LATENCY cycles after their word, within full scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (result_valid_r & ~(tag_matches & sums_in_range)) == '0);
+    (result_valid_r != '0) |-> (result_word_r == result_tag)
+        && ((result_valid_r & ~sums_in_range) == '0));
 
   // Included products stay within the mixer's full scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -255,9 +255,11 @@ class BoxcarBench:
                                 f"{want + OVERLAP_WINDOW}")
 
         seen = sum(len(entries) for entries in self.closes.values())
+        busiest = max((len(entries) for entries in reference.closes.values()), default=0)
         print(f"{self.plan.name}: {len(self.plan.runs)} runs, {self.plan.length} cycles, "
               f"{reference.windows} windows expected ({reference.truncated} truncated, "
-              f"{reference.aborted} aborted), {seen} seen, {len(self.overlaps)} overlap events")
+              f"{reference.aborted} aborted), {seen} seen, {len(self.overlaps)} overlap events, "
+              f"up to {busiest} closes in one word")
         for line in problems[:40]:
             print(f"{self.plan.name}: MISMATCH {line}")
         assert not problems, f"{self.plan.name}: {len(problems)} mismatches against the reference"

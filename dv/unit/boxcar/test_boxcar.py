@@ -207,21 +207,34 @@ async def test_sequence_wrap(dut):
     await run_plan(dut, plan, intent)
 
 
+def random_length(rng):
+    pick = rng.random()
+    if pick < 0.6:
+        return rng.randint(1, 16)
+    if pick < 0.9:
+        return rng.randint(17, 300)
+    if pick < 0.98:
+        return rng.randint(301, 5000)
+    return rng.randint(5001, MAX_LENGTH)
+
+
 def random_starts(rng, words, mode):
     """A random window program: at most eight starts per word, any lengths."""
     starts = {}
-    sample = rng.randrange(8)
     limit = SAMPLES_PER_WORD * words
+    if mode == "subsets":
+        # Any set of offsets in a word, on a random share of the words
+        share = rng.choice([0.1, 0.3, 0.8])
+        for word in range(words):
+            if rng.random() < share:
+                for offset in range(SAMPLES_PER_WORD):
+                    if rng.random() < 0.5:
+                        length = rng.randint(1, 12) if rng.random() < 0.8 else random_length(rng)
+                        starts[SAMPLES_PER_WORD * word + offset] = length
+        return starts
+    sample = rng.randrange(8)
     while sample < limit:
-        pick = rng.random()
-        if pick < 0.6:
-            length = rng.randint(1, 16)
-        elif pick < 0.9:
-            length = rng.randint(17, 300)
-        elif pick < 0.98:
-            length = rng.randint(301, 5000)
-        else:
-            length = rng.randint(5001, MAX_LENGTH)
+        length = random_length(rng)
         starts[sample] = length
         if mode == "back to back":
             gap = length
@@ -236,7 +249,7 @@ def random_starts(rng, words, mode):
 @cocotb.test()
 async def test_random_programs(dut):
     """Random window programs with random STOP, several runs each, on fixed seeds."""
-    modes = ["back to back", "dense", "mixed"]
+    modes = ["back to back", "dense", "mixed", "subsets"]
     total = 0
     for seed in range(1, 41):
         plan = Plan(f"random_{seed}", seed=1000 + seed)
@@ -244,7 +257,7 @@ async def test_random_programs(dut):
         plan.idle(rng.randint(0, 5))
         for _ in range(rng.randint(2, 4)):
             words = rng.randint(20, 1500)
-            starts = random_starts(rng, words, modes[rng.randrange(3)])
+            starts = random_starts(rng, words, rng.choice(modes))
             # STOP at the end of the program or in the middle of it
             stop_word = words + 3 if rng.random() < 0.3 else rng.randint(0, words)
             small = None
