@@ -98,13 +98,18 @@ class Plan:
         self.np_rng = np.random.default_rng(seed)
         self.length = 0
         self.runs = []
+        self.resets = []
 
     def idle(self, cycles):
         self.length += cycles
 
-    def run(self, starts, stop_word, products=None):
-        """Add a run. starts maps a start sample to a window length; products gives (I, Q)."""
-        samples = SAMPLES_PER_WORD * (stop_word + 1)
+    def run(self, starts, stop_word, products=None, reset_word=None):
+        """Add a run. starts maps a start sample to a window length; products gives (I, Q).
+
+        With reset_word, a reset of RESET_CYCLES cycles starts in the cycle of that word and
+        ends the run instead of STOP. stop_word then only sizes the products.
+        """
+        samples = SAMPLES_PER_WORD * max(stop_word + 1, 0)
         if products is None:
             prod_i = self.np_rng.integers(-PRODUCT_LIMIT, PRODUCT_LIMIT + 1, samples)
             prod_q = self.np_rng.integers(-PRODUCT_LIMIT, PRODUCT_LIMIT + 1, samples)
@@ -112,13 +117,22 @@ class Plan:
             prod_i, prod_q = products(samples)
         run = Run(dict(starts), stop_word, np.asarray(prod_i, dtype=np.int64),
                   np.asarray(prod_q, dtype=np.int64), first_cycle=self.length)
+        if reset_word is not None:
+            assert reset_word < stop_word
+            run.reset_cycle = run.cycle(reset_word)
+            self.resets.append((run.reset_cycle, RESET_CYCLES))
         for sample, length in run.starts.items():
             assert sample >= 0 and 1 <= length <= MAX_LENGTH, (sample, length)
         assert np.all(np.abs(run.prod_i) <= PRODUCT_LIMIT)
         assert np.all(np.abs(run.prod_q) <= PRODUCT_LIMIT)
         self.runs.append(run)
         self.length = run.last_cycle + 1
+        if reset_word is not None:
+            self.length += RESET_CYCLES
         return run
+
+    def in_reset(self, cycle):
+        return any(first <= cycle < first + length for first, length in self.resets)
 
     def schedule(self):
         """Per cycle: (word, running, start, stop, command or None, run)."""
@@ -195,6 +209,8 @@ class BoxcarBench:
         cycles = self.plan.schedule()
         for cycle, (word, running, start, stop, command, run) in enumerate(cycles):
             await RisingEdge(dut.i_clk)
+            reset = self.plan.in_reset(cycle)
+            dut.i_rst_n.value = int(not reset)
             dut.i_word.value = word & WORD_MASK
             dut.i_running.value = int(running)
             dut.i_start.value = int(start)
@@ -208,6 +224,8 @@ class BoxcarBench:
             dut.i_prod_i.value = pack_products(prod_i)
             dut.i_prod_q.value = pack_products(prod_q)
             await ReadOnly()
+            if reset and self.plan.in_reset(cycle - 1):
+                self._check_quiet(f"reset in cycle {cycle}")
             entries = read_close(dut.o_close, cycle)
             if entries:
                 self.closes[cycle] = entries

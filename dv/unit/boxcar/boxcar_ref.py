@@ -54,6 +54,8 @@ class Run:
     prod_i: np.ndarray
     prod_q: np.ndarray
     first_cycle: int = 0
+    # First cycle of a reset that cuts the run short, if any
+    reset_cycle: int = None
     windows: list = field(default_factory=list)
 
     def cycle(self, word):
@@ -66,7 +68,13 @@ class Run:
 
     @property
     def last_cycle(self):
+        if self.reset_cycle is not None:
+            return self.reset_cycle - 1
         return self.stop_cycle + STOP_DRAIN
+
+    def seen(self, cycle):
+        """Whether an output in this cycle leaves before a reset that cuts the run short."""
+        return self.reset_cycle is None or cycle <= self.reset_cycle
 
 
 def integrate(run):
@@ -109,20 +117,26 @@ class BoxcarReference:
         self.aborted = 0
         for run in runs:
             windows = integrate(run)
-            self.windows += len(windows)
             for index, window in enumerate(windows):
                 word = window.end // SAMPLES_PER_WORD
                 cycle = run.cycle(word) + BOXCAR_LATENCY
+                if window.truncated:
+                    cutter = run.cycle(windows[index + 1].start // SAMPLES_PER_WORD)
+                    # An overlap event this close to a reset may or may not be seen
+                    assert run.seen(cutter + OVERLAP_WINDOW + 1) or not run.seen(cutter - 1), \
+                        "test intent: a truncation lies too close to the reset"
+                    if run.seen(cutter):
+                        self.truncated += 1
+                        self.overlaps.append(cutter)
+                if not run.seen(cycle):
+                    continue
+                self.windows += 1
                 entry = self.closes.setdefault(cycle, {})
                 offset = window.end % SAMPLES_PER_WORD
                 assert offset not in entry, "two windows cannot close on one sample"
                 entry[offset] = Close(window.seq, window.truncated, window.aborted, window.i,
                                       window.q)
                 self.tags[cycle] = word % (1 << TAG_W)
-                if window.truncated:
-                    self.truncated += 1
-                    cutter = windows[index + 1].start // SAMPLES_PER_WORD
-                    self.overlaps.append(run.cycle(cutter))
                 if window.aborted:
                     self.aborted += 1
         self.overlaps.sort()

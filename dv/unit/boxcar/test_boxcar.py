@@ -207,6 +207,39 @@ async def test_sequence_wrap(dut):
     await run_plan(dut, plan, intent)
 
 
+@cocotb.test()
+async def test_stop_in_preroll(dut):
+    """STOP in the pre-roll opens no window, and the next run numbers its windows from 0."""
+    plan = Plan("stop_in_preroll", seed=21)
+    plan.idle(2)
+    first = plan.run({0: 4, 3: 1, 9: 20}, stop_word=-3)
+    second = plan.run({1: 3, 6: 9}, stop_word=4)
+
+    def intent(p, r):
+        assert not first.windows and [w.seq for w in second.windows] == [0, 1]
+
+    await run_plan(dut, plan, intent)
+
+
+@cocotb.test()
+async def test_reset_mid_run(dut):
+    """A reset while windows are open and results are on their way, then a run at once."""
+    plan = Plan("reset_mid_run", seed=22)
+    plan.idle(2)
+    starts = {5: 3, 8: 1, 9: 1, 10: 400}
+    starts.update({8 * 60 + offset: 1 for offset in range(8)})
+    # One result still in the pipeline and one window open when the reset comes
+    starts.update({8 * 61 + 2: 2, 8 * 62 + 5: 30, 8 * 69 + 3: 1000})
+    first = plan.run(starts, stop_word=200, reset_word=70)
+    second = plan.run({0: 1, 1: 16, 17: 3, 20: 100}, stop_word=30)
+
+    def intent(p, r):
+        assert r.windows == len(first.windows) - 2 + len(second.windows)
+        assert [w.seq for w in second.windows] == [0, 1, 2, 3]
+
+    await run_plan(dut, plan, intent)
+
+
 def random_length(rng):
     pick = rng.random()
     if pick < 0.6:
@@ -258,8 +291,8 @@ async def test_random_programs(dut):
         for _ in range(rng.randint(2, 4)):
             words = rng.randint(20, 1500)
             starts = random_starts(rng, words, rng.choice(modes))
-            # STOP at the end of the program or in the middle of it
-            stop_word = words + 3 if rng.random() < 0.3 else rng.randint(0, words)
+            # STOP at the end of the program, in the middle of it or in the pre-roll
+            stop_word = words + 3 if rng.random() < 0.3 else rng.randint(-16, words)
             small = None
             if rng.random() < 0.3:
                 def small(samples, generator=plan.np_rng):
