@@ -1,14 +1,14 @@
 """Boxcar integrator tests."""
 
-import cocotb
 import numpy as np
 
-from boxcar_bench import Plan, run_plan
+from boxcar_bench import Plan
+from boxcar_env import BoxcarTest, test
 from boxcar_ref import MAX_LENGTH, PRODUCT_LIMIT, SAMPLES_PER_WORD
 
 
-def expect(plan, reference, run, checks):
-    """Assert that the reference gives the windows of a run the flags that a test intends."""
+def expect(run, checks):
+    """Assert that the reference gives the windows of a run the ends and flags a test intends."""
     by_start = {w.start: w for w in run.windows}
     for start, (end, truncated, aborted) in checks.items():
         window = by_start[start]
@@ -16,228 +16,262 @@ def expect(plan, reference, run, checks):
         assert got == (end, truncated, aborted), f"test intent: window at {start} gives {got}"
 
 
-@cocotb.test()
-async def test_back_to_back_four(dut):
+@test()
+class BackToBackFourTest(BoxcarTest):
     """Two 4-sample windows at samples 800 and 804 give two results."""
-    plan = Plan("back_to_back_four", seed=11)
-    plan.idle(3)
-    run = plan.run({800: 4, 804: 4}, stop_word=110)
-    await run_plan(dut, plan, lambda p, r: expect(
-        p, r, run, {800: (803, False, False), 804: (807, False, False)}))
+
+    def make_plan(self):
+        plan = Plan("back_to_back_four", seed=11)
+        plan.idle(3)
+        self.run = plan.run({800: 4, 804: 4}, stop_word=110)
+        return plan
+
+    def intent(self, plan, reference):
+        expect(self.run, {800: (803, False, False), 804: (807, False, False)})
 
 
-@cocotb.test()
-async def test_eight_single_samples(dut):
-    """Eight one-sample windows fill one word, then again at the start of the run."""
-    plan = Plan("eight_single_samples", seed=12)
-    plan.idle(2)
-    starts = {8 * 40 + offset: 1 for offset in range(8)}
-    starts.update({offset: 1 for offset in range(8)})
-    run = plan.run(starts, stop_word=45)
-    await run_plan(dut, plan, lambda p, r: expect(
-        p, r, run, {s: (s, False, False) for s in starts}))
+@test()
+class EightSingleSamplesTest(BoxcarTest):
+    """Eight one-sample windows fill one word, at the start of the run and later."""
+
+    def make_plan(self):
+        plan = Plan("eight_single_samples", seed=12)
+        plan.idle(2)
+        self.starts = {8 * 40 + offset: 1 for offset in range(8)}
+        self.starts.update({offset: 1 for offset in range(8)})
+        self.run = plan.run(self.starts, stop_word=45)
+        return plan
+
+    def intent(self, plan, reference):
+        expect(self.run, {s: (s, False, False) for s in self.starts})
 
 
-@cocotb.test()
-async def test_carried_then_singles(dut):
+@test()
+class CarriedThenSinglesTest(BoxcarTest):
     """A window carried from earlier words closes on sample 0, then seven one-sample windows."""
-    plan = Plan("carried_then_singles", seed=13)
-    plan.idle(2)
-    word = 30
-    starts = {8 * word - 21: 22}
-    starts.update({8 * word + offset: 1 for offset in range(1, 8)})
-    # The same after a window that spans exactly one word boundary
-    starts.update({8 * (word + 3) - 1: 2})
-    starts.update({8 * (word + 3) + offset: 1 for offset in range(1, 8)})
-    run = plan.run(starts, stop_word=word + 6)
-    await run_plan(dut, plan, lambda p, r: expect(
-        p, r, run, {8 * word - 21: (8 * word, False, False),
-                    8 * (word + 3) - 1: (8 * (word + 3), False, False)}))
+
+    def make_plan(self):
+        plan = Plan("carried_then_singles", seed=13)
+        plan.idle(2)
+        word = self.word = 30
+        starts = {8 * word - 21: 22}
+        starts.update({8 * word + offset: 1 for offset in range(1, 8)})
+        # The same after a window that spans exactly one word boundary
+        starts.update({8 * (word + 3) - 1: 2})
+        starts.update({8 * (word + 3) + offset: 1 for offset in range(1, 8)})
+        self.run = plan.run(starts, stop_word=word + 6)
+        return plan
+
+    def intent(self, plan, reference):
+        word = self.word
+        expect(self.run, {8 * word - 21: (8 * word, False, False),
+                          8 * (word + 3) - 1: (8 * (word + 3), False, False)})
 
 
-@cocotb.test()
-async def test_every_length(dut):
+@test()
+class EveryLengthTest(BoxcarTest):
     """Every length 1 to 16 back to back over many words, mixed with long windows."""
-    plan = Plan("every_length", seed=14)
-    plan.idle(2)
-    starts = {}
-    sample = 3
-    longs = [MAX_LENGTH, 17, 1000, 4095, 8, 65535, 9, 12345]
-    for round_index in range(4):
-        for length in range(1, 17):
-            starts[sample] = length
-            sample += length
-        for length in (range(16, 0, -1) if round_index % 2 else range(1, 17)):
-            starts[sample] = length
-            sample += length
-        long = longs[2 * round_index]
-        starts[sample] = long
-        sample += long
-        starts[sample] = longs[2 * round_index + 1]
-        sample += longs[2 * round_index + 1]
-    stop_word = sample // SAMPLES_PER_WORD + 3
-    run = plan.run(starts, stop_word=stop_word)
 
-    def intent(p, r):
-        assert not any(w.truncated or w.aborted for w in run.windows)
-        assert len(run.windows) == len(starts)
+    def make_plan(self):
+        plan = Plan("every_length", seed=14)
+        plan.idle(2)
+        starts = {}
+        sample = 3
+        longs = [MAX_LENGTH, 17, 1000, 4095, 8, 65535, 9, 12345]
+        for round_index in range(4):
+            for length in range(1, 17):
+                starts[sample] = length
+                sample += length
+            for length in (range(16, 0, -1) if round_index % 2 else range(1, 17)):
+                starts[sample] = length
+                sample += length
+            for length in longs[2 * round_index:2 * round_index + 2]:
+                starts[sample] = length
+                sample += length
+        self.starts = starts
+        self.run = plan.run(starts, stop_word=sample // SAMPLES_PER_WORD + 3)
+        return plan
 
-    await run_plan(dut, plan, intent)
+    def intent(self, plan, reference):
+        assert not any(w.truncated or w.aborted for w in self.run.windows)
+        assert len(self.run.windows) == len(self.starts)
 
 
-@cocotb.test()
-async def test_truncation(dut):
+@test()
+class TruncationTest(BoxcarTest):
     """Cuts inside one word, by a start on sample 0 of the next word, and of a long window."""
-    plan = Plan("truncation", seed=15)
-    plan.idle(2)
-    starts = {
-        # Inside word 10: 81 cut by 83, which is cut by 86
-        81: 6, 83: 10, 86: 2,
-        # Sample 0 of word 21 cuts the window from 165 at offset 7 of word 20
-        165: 20, 168: 3,
-        # A long window cut several words later, on sample 0 and on sample 5
-        240: 5000, 320: 4, 400: 3000, 533: 1,
-        # Back to back on the boundary is no cut
-        600: 8, 608: 1,
-        # A chain of cuts over every sample of one word
-        703: 9, 704: 9, 705: 9, 706: 9, 707: 9, 708: 9, 709: 9, 710: 9, 711: 9,
-    }
-    run = plan.run(starts, stop_word=100)
-    await run_plan(dut, plan, lambda p, r: expect(p, r, run, {
-        81: (82, True, False), 83: (85, True, False), 86: (87, False, False),
-        165: (167, True, False), 240: (319, True, False), 400: (532, True, False),
-        600: (607, False, False), 703: (703, True, False), 711: (719, False, False)}))
+
+    def make_plan(self):
+        plan = Plan("truncation", seed=15)
+        plan.idle(2)
+        starts = {
+            # Inside word 10: 81 cut by 83, which is cut by 86
+            81: 6, 83: 10, 86: 2,
+            # Sample 0 of word 21 cuts the window from 165 at offset 7 of word 20
+            165: 20, 168: 3,
+            # A long window cut several words later, on sample 0 and on sample 5
+            240: 5000, 320: 4, 400: 3000, 533: 1,
+            # Back to back on the boundary is no cut
+            600: 8, 608: 1,
+            # A chain of cuts over every sample of one word
+            703: 9, 704: 9, 705: 9, 706: 9, 707: 9, 708: 9, 709: 9, 710: 9, 711: 9,
+        }
+        self.run = plan.run(starts, stop_word=100)
+        return plan
+
+    def intent(self, plan, reference):
+        expect(self.run, {
+            81: (82, True, False), 83: (85, True, False), 86: (87, False, False),
+            165: (167, True, False), 240: (319, True, False), 400: (532, True, False),
+            600: (607, False, False), 703: (703, True, False), 711: (719, False, False)})
 
 
-@cocotb.test()
-async def test_stop_in_burst(dut):
+@test()
+class StopInBurstTest(BoxcarTest):
     """STOP in the middle of a burst aborts the open window alone and drops later starts."""
-    plan = Plan("stop_in_burst", seed=16)
-    plan.idle(2)
-    stop = 50
-    starts = {8 * stop + offset: 1 for offset in range(0, 6)}
-    starts[8 * stop + 6] = 30
-    # Starts after the stop word, some already delivered when STOP arrives
-    starts.update({8 * (stop + 1) + offset: 1 for offset in range(8)})
-    starts[8 * (stop + 5) + 2] = 4
-    starts[8 * (stop + 20)] = 4
-    # A window that ends on the last sample of the stop word ends normally
-    run = plan.run(starts, stop_word=stop)
-    second = plan.run({8 * 3 + 4: 4, 8 * 4 + 1: 100, 8 * 6 + 7: 1}, stop_word=6)
-    third = plan.run({8 * 2 + 7: 1, 8 * 2 + 3: 5}, stop_word=2)
 
-    def intent(p, r):
-        expect(p, r, run, {8 * stop + 6: (8 * stop + 7, False, True)})
-        expect(p, r, second, {8 * 4 + 1: (8 * 6 + 6, True, False), 8 * 6 + 7: (8 * 6 + 7,
-                                                                                False, False)})
-        expect(p, r, third, {8 * 2 + 3: (8 * 2 + 6, True, False)})
-        assert len(run.windows) == 7 and r.aborted == 1
+    def make_plan(self):
+        plan = Plan("stop_in_burst", seed=16)
+        plan.idle(2)
+        stop = self.stop = 50
+        starts = {8 * stop + offset: 1 for offset in range(0, 6)}
+        starts[8 * stop + 6] = 30
+        # Starts after the stop word, some already delivered when STOP arrives
+        starts.update({8 * (stop + 1) + offset: 1 for offset in range(8)})
+        starts[8 * (stop + 5) + 2] = 4
+        starts[8 * (stop + 20)] = 4
+        self.first = plan.run(starts, stop_word=stop)
+        # A window that ends on the last sample of the stop word ends normally
+        self.second = plan.run({8 * 3 + 4: 4, 8 * 4 + 1: 100, 8 * 6 + 7: 1}, stop_word=6)
+        self.third = plan.run({8 * 2 + 7: 1, 8 * 2 + 3: 5}, stop_word=2)
+        return plan
 
-    await run_plan(dut, plan, intent)
-
-
-@cocotb.test()
-async def test_full_scale_longest(dut):
-    """Full-scale products over the longest window reach 2^46 exactly."""
-    plan = Plan("full_scale_longest", seed=17)
-    plan.idle(2)
-
-    def full(samples, sign):
-        return (np.full(samples, sign * PRODUCT_LIMIT), np.full(samples, -sign * PRODUCT_LIMIT))
-
-    first = plan.run({5: MAX_LENGTH}, stop_word=MAX_LENGTH // 8 + 2,
-                     products=lambda n: full(n, 1))
-    second = plan.run({0: MAX_LENGTH, MAX_LENGTH: MAX_LENGTH},
-                      stop_word=MAX_LENGTH // 8 * 2 + 1, products=lambda n: full(n, -1))
-
-    def intent(p, r):
-        assert first.windows[0].i == 1 << 46 and first.windows[0].q == -(1 << 46)
-        assert all(w.i == -(1 << 46) and w.q == 1 << 46 for w in second.windows)
-
-    await run_plan(dut, plan, intent)
+    def intent(self, plan, reference):
+        stop = self.stop
+        expect(self.first, {8 * stop + 6: (8 * stop + 7, False, True)})
+        expect(self.second, {8 * 4 + 1: (8 * 6 + 6, True, False),
+                             8 * 6 + 7: (8 * 6 + 7, False, False)})
+        expect(self.third, {8 * 2 + 3: (8 * 2 + 6, True, False)})
+        assert len(self.first.windows) == 7 and reference.aborted == 1
 
 
-@cocotb.test()
-async def test_start_after_reset(dut):
-    """A run that starts in the first cycle after reset, with a window on sample 0."""
-    plan = Plan("start_after_reset", seed=18)
-    run = plan.run({0: 1, 1: 7, 8: 16, 24: 3}, stop_word=5)
-    await run_plan(dut, plan, lambda p, r: expect(p, r, run, {0: (0, False, False)}))
-
-
-@cocotb.test()
-async def test_sums_near_zero(dut):
-    """Small products make sums that cross zero, so carries run through whole slices."""
-    plan = Plan("sums_near_zero", seed=19)
-    plan.idle(2)
-    rng = plan.rng
-    starts = {}
-    sample = 1
-    while sample < 8 * 3000:
-        length = rng.choice([rng.randint(1, 8), rng.randint(9, 40), rng.randint(41, 200)])
-        starts[sample] = length
-        sample += length + rng.choice([0, 0, 0, 1, 5])
-
-    def small(samples):
-        return (plan.np_rng.integers(-3, 4, samples), plan.np_rng.integers(-3, 4, samples))
-
-    plan.run(starts, stop_word=3001, products=small)
-    await run_plan(dut, plan)
-
-
-@cocotb.test()
-async def test_sequence_wrap(dut):
-    """Window numbers wrap at 2^16 within a run and restart at 0 in the next run."""
-    plan = Plan("sequence_wrap", seed=20)
-    plan.idle(2)
-    count = (1 << 16) + 700
-    starts = {}
-    sample = 0
-    for index in range(count):
-        length = 1 if index % 3 else 2
-        starts[sample] = length
-        sample += length
-    plan.run(starts, stop_word=sample // SAMPLES_PER_WORD + 1)
-    plan.run({8 * 2 + 5: 9, 8 * 3 + 6: 1}, stop_word=5)
-
-    def intent(p, r):
-        assert p.runs[0].windows[-1].seq == (count - 1) % (1 << 16)
-        assert p.runs[1].windows[0].seq == 0
-
-    await run_plan(dut, plan, intent)
-
-
-@cocotb.test()
-async def test_stop_in_preroll(dut):
+@test()
+class StopInPrerollTest(BoxcarTest):
     """STOP in the pre-roll opens no window, and the next run numbers its windows from 0."""
-    plan = Plan("stop_in_preroll", seed=21)
-    plan.idle(2)
-    first = plan.run({0: 4, 3: 1, 9: 20}, stop_word=-3)
-    second = plan.run({1: 3, 6: 9}, stop_word=4)
 
-    def intent(p, r):
-        assert not first.windows and [w.seq for w in second.windows] == [0, 1]
+    def make_plan(self):
+        plan = Plan("stop_in_preroll", seed=21)
+        plan.idle(2)
+        self.first = plan.run({0: 4, 3: 1, 9: 20}, stop_word=-3)
+        self.second = plan.run({1: 3, 6: 9}, stop_word=4)
+        return plan
 
-    await run_plan(dut, plan, intent)
+    def intent(self, plan, reference):
+        assert not self.first.windows and [w.seq for w in self.second.windows] == [0, 1]
 
 
-@cocotb.test()
-async def test_reset_mid_run(dut):
+@test()
+class FullScaleLongestTest(BoxcarTest):
+    """Full-scale products over the longest window reach 2^46 exactly."""
+
+    def make_plan(self):
+        plan = Plan("full_scale_longest", seed=17)
+        plan.idle(2)
+
+        def full(samples, sign):
+            return (np.full(samples, sign * PRODUCT_LIMIT),
+                    np.full(samples, -sign * PRODUCT_LIMIT))
+
+        self.first = plan.run({5: MAX_LENGTH}, stop_word=MAX_LENGTH // 8 + 2,
+                              products=lambda n: full(n, 1))
+        self.second = plan.run({0: MAX_LENGTH, MAX_LENGTH: MAX_LENGTH},
+                               stop_word=MAX_LENGTH // 8 * 2 + 1,
+                               products=lambda n: full(n, -1))
+        return plan
+
+    def intent(self, plan, reference):
+        window = self.first.windows[0]
+        assert window.i == 1 << 46 and window.q == -(1 << 46)
+        assert all(w.i == -(1 << 46) and w.q == 1 << 46 for w in self.second.windows)
+
+
+@test()
+class StartAfterResetTest(BoxcarTest):
+    """A run that starts in the first cycle after reset, with a window on sample 0."""
+
+    def make_plan(self):
+        plan = Plan("start_after_reset", seed=18)
+        self.run = plan.run({0: 1, 1: 7, 8: 16, 24: 3}, stop_word=5)
+        return plan
+
+    def intent(self, plan, reference):
+        assert self.run.first_cycle == 0
+        expect(self.run, {0: (0, False, False)})
+
+
+@test()
+class ResetMidRunTest(BoxcarTest):
     """A reset while windows are open and results are on their way, then a run at once."""
-    plan = Plan("reset_mid_run", seed=22)
-    plan.idle(2)
-    starts = {5: 3, 8: 1, 9: 1, 10: 400}
-    starts.update({8 * 60 + offset: 1 for offset in range(8)})
-    # One result still in the pipeline and one window open when the reset comes
-    starts.update({8 * 61 + 2: 2, 8 * 62 + 5: 30, 8 * 69 + 3: 1000})
-    first = plan.run(starts, stop_word=200, reset_word=70)
-    second = plan.run({0: 1, 1: 16, 17: 3, 20: 100}, stop_word=30)
 
-    def intent(p, r):
-        assert r.windows == len(first.windows) - 2 + len(second.windows)
-        assert [w.seq for w in second.windows] == [0, 1, 2, 3]
+    def make_plan(self):
+        plan = Plan("reset_mid_run", seed=22)
+        plan.idle(2)
+        starts = {5: 3, 8: 1, 9: 1, 10: 400}
+        starts.update({8 * 60 + offset: 1 for offset in range(8)})
+        # One result still in the pipeline and one window open when the reset comes
+        starts.update({8 * 61 + 2: 2, 8 * 62 + 5: 30, 8 * 69 + 3: 1000})
+        self.first = plan.run(starts, stop_word=200, reset_word=70)
+        self.second = plan.run({0: 1, 1: 16, 17: 3, 20: 100}, stop_word=30)
+        return plan
 
-    await run_plan(dut, plan, intent)
+    def intent(self, plan, reference):
+        assert reference.windows == len(self.first.windows) - 2 + len(self.second.windows)
+        assert [w.seq for w in self.second.windows] == [0, 1, 2, 3]
+
+
+@test()
+class SumsNearZeroTest(BoxcarTest):
+    """Small products make sums that cross zero, so carries run through whole slices."""
+
+    def make_plan(self):
+        plan = Plan("sums_near_zero", seed=19)
+        plan.idle(2)
+        rng = plan.rng
+        starts = {}
+        sample = 1
+        while sample < 8 * 3000:
+            length = rng.choice([rng.randint(1, 8), rng.randint(9, 40), rng.randint(41, 200)])
+            starts[sample] = length
+            sample += length + rng.choice([0, 0, 0, 1, 5])
+
+        def small(samples):
+            return (plan.np_rng.integers(-3, 4, samples), plan.np_rng.integers(-3, 4, samples))
+
+        plan.run(starts, stop_word=3001, products=small)
+        return plan
+
+
+@test()
+class SequenceWrapTest(BoxcarTest):
+    """Window numbers wrap at 2^16 within a run and restart at 0 in the next run."""
+
+    def make_plan(self):
+        plan = Plan("sequence_wrap", seed=20)
+        plan.idle(2)
+        self.count = (1 << 16) + 700
+        starts = {}
+        sample = 0
+        for index in range(self.count):
+            length = 1 if index % 3 else 2
+            starts[sample] = length
+            sample += length
+        self.first = plan.run(starts, stop_word=sample // SAMPLES_PER_WORD + 1)
+        self.second = plan.run({8 * 2 + 5: 9, 8 * 3 + 6: 1}, stop_word=5)
+        return plan
+
+    def intent(self, plan, reference):
+        assert self.first.windows[-1].seq == (self.count - 1) % (1 << 16)
+        assert self.second.windows[0].seq == 0
 
 
 def random_length(rng):
@@ -279,26 +313,29 @@ def random_starts(rng, words, mode):
     return starts
 
 
-@cocotb.test()
-async def test_random_programs(dut):
-    """Random window programs with random STOP, several runs each, on fixed seeds."""
-    modes = ["back to back", "dense", "mixed", "subsets"]
-    total = 0
-    for seed in range(1, 41):
-        plan = Plan(f"random_{seed}", seed=1000 + seed)
-        rng = plan.rng
-        plan.idle(rng.randint(0, 5))
-        for _ in range(rng.randint(2, 4)):
-            words = rng.randint(20, 1500)
-            starts = random_starts(rng, words, rng.choice(modes))
-            # STOP at the end of the program, in the middle of it or in the pre-roll
-            stop_word = words + 3 if rng.random() < 0.3 else rng.randint(-16, words)
-            small = None
-            if rng.random() < 0.3:
-                def small(samples, generator=plan.np_rng):
-                    return (generator.integers(-5, 6, samples), generator.integers(-5, 6, samples))
-            plan.run(starts, stop_word=stop_word, products=small)
-            plan.idle(rng.randint(0, 3))
-        _, reference = await run_plan(dut, plan)
-        total += reference.windows
-    print(f"random programs: {total} windows checked")
+@test()
+class RandomProgramsTest(BoxcarTest):
+    """Random window programs with random STOP, from 40 fixed seeds, several runs each."""
+
+    SEEDS = range(1001, 1041)
+    MODES = ["back to back", "dense", "mixed", "subsets"]
+
+    def make_plan(self):
+        plan = Plan("random_programs", seed=1000)
+        for seed in self.SEEDS:
+            plan.reseed(seed)
+            rng = plan.rng
+            plan.idle(rng.randint(0, 5))
+            for _ in range(rng.randint(2, 4)):
+                words = rng.randint(20, 1500)
+                starts = random_starts(rng, words, rng.choice(self.MODES))
+                # STOP at the end of the program, in the middle of it or in the pre-roll
+                stop_word = words + 3 if rng.random() < 0.3 else rng.randint(-16, words)
+                small = None
+                if rng.random() < 0.3:
+                    def small(samples, generator=plan.np_rng):
+                        return (generator.integers(-5, 6, samples),
+                                generator.integers(-5, 6, samples))
+                plan.run(starts, stop_word=stop_word, products=small)
+                plan.idle(rng.randint(0, 3))
+        return plan
