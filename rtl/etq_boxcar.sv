@@ -70,11 +70,6 @@ module etq_boxcar
   } close_flags_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    logic [TAG_W-1:0] word;
-  } close_info_t;
-
-  typedef struct packed {
     logic [SEQ_W-1:0]        seq;
     logic                    truncated;
     logic                    aborted;
@@ -201,7 +196,7 @@ module etq_boxcar
   logic abort;
   logic carry_out;
   close_flags_t flags;
-  close_info_t info;
+  logic [SEQ_W-1:0] first_seq;
 
   // Control stages
   samples_t include_r[INCLUDE_DELAY];
@@ -209,7 +204,7 @@ module etq_boxcar
   logic carry_out_r[SELECT_DELAY];
   samples_t close_r[CLOSE_DELAY];
   close_flags_t flags_r[CLOSE_DELAY];
-  close_info_t info_r[CLOSE_DELAY];
+  logic [SEQ_W-1:0] first_seq_r[CLOSE_DELAY];
   samples_t overlap_r;
 
   // Datapath
@@ -238,7 +233,6 @@ module etq_boxcar
   // Checks
   logic [COUNT_W-1:0] closes_in_word;
   logic [COUNT_W-1:0] windows_in_word;
-  logic [TAG_W-1:0] result_tag;
   samples_t sums_in_range;
   samples_t products_in_range;
 
@@ -344,8 +338,7 @@ module etq_boxcar
 
     flags.truncated = cut;
     flags.aborted = abort;
-    info.seq = open_r ? open_seq_r : next_seq_r;
-    info.word = i_word[TAG_W-1:0];
+    first_seq = open_r ? open_seq_r : next_seq_r;
   end
 
   // Advance the window state
@@ -409,9 +402,9 @@ module etq_boxcar
   end
 
   always_ff @(posedge i_clk) begin
-    info_r[0] <= info;
+    first_seq_r[0] <= first_seq;
     for (int stage = 1; stage < CLOSE_DELAY; stage++) begin
-      info_r[stage] <= info_r[stage-1];
+      first_seq_r[stage] <= first_seq_r[stage-1];
     end
   end
 
@@ -521,9 +514,10 @@ module etq_boxcar
   end
 
   always_ff @(posedge i_clk) begin
-    result_word_r <= info_r[CLOSE_DELAY-1].word;
+    // Take the close word from the timebase, which counts on through the drain after STOP
+    result_word_r <= TAG_W'(i_word - WORD_COUNT_W'(CLOSE_DELAY));
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      result_r[sample].seq <= info_r[CLOSE_DELAY-1].seq + SEQ_W'($countones(
+      result_r[sample].seq <= first_seq_r[CLOSE_DELAY-1] + SEQ_W'($countones(
           close_r[CLOSE_DELAY-1] & below(sample)
       ));
       result_r[sample].truncated <= flags_r[CLOSE_DELAY-1].truncated[sample];
@@ -559,7 +553,6 @@ module etq_boxcar
   // Terms of the checks
   assign closes_in_word = COUNT_W'($countones(close));
   assign windows_in_word = COUNT_W'(open_r) + count - COUNT_W'(carry_out);
-  assign result_tag = TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY));
 
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
@@ -587,20 +580,31 @@ module etq_boxcar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !carry_out_r[SELECT_DELAY-1] |=> (acc_r[PART_I] == '0) && (acc_r[PART_Q] == '0));
 
-  // Closes leave BOXCAR_LATENCY cycles after their word, within full scale
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (result_valid_r != '0) |-> (result_word_r == result_tag)
-        && ((result_valid_r & ~sums_in_range) == '0));
+  // Sums stay within full scale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (result_valid_r & ~sums_in_range) == '0);
 
   // Included products stay within the mixer's full scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (include_r[INCLUDE_DELAY-1] & ~products_in_range) == '0);
 
 `ifndef SYNTHESIS
-  // Count windows opened and closes given, for the checks alone
+  // Count windows opened and closes given, and follow each word to its closes, for the
+  // checks alone
   logic [31:0] opened_count_r;
   logic [31:0] closed_count_r;
   logic signed [TAG_W-1:0] command_lead;
+  logic [TAG_W-1:0] decided_word_r[BOXCAR_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    decided_word_r[0] <= i_word[TAG_W-1:0];
+    for (int stage = 1; stage < BOXCAR_LATENCY; stage++) begin
+      decided_word_r[stage] <= decided_word_r[stage-1];
+    end
+  end
+
+  // Closes carry the word in which they were decided
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (result_valid_r != '0) |-> (result_word_r == decided_word_r[BOXCAR_LATENCY-1]));
 
   assign command_lead = tag_diff(i_window_cmd.word, i_word[TAG_W-1:0]);
 
