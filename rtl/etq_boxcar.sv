@@ -409,7 +409,8 @@ module etq_boxcar
   end
 
   // Add neighbours first and apply the masks after the adders, so that the mask fan-out does
-  // not delay the carry chains
+  // not delay the carry chains. A window that does not close on a sample runs on to the next,
+  // so the lower sample of a pair is never taken without the upper one.
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       product[PART_I][sample] = scan_t'($signed(i_prod_i[sample]));
@@ -455,8 +456,6 @@ module etq_boxcar
           scan1_r[part][sample] <= SCAN1_W'(pair_sum[part][sample/2]);
         end else if (include_r[INCLUDE_DELAY-1][sample]) begin
           scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
-        end else if (take_low[sample]) begin
-          scan1_r[part][sample] <= SCAN1_W'(product[part][sample/2*2]);
         end else begin
           scan1_r[part][sample] <= '0;
         end
@@ -572,6 +571,10 @@ module etq_boxcar
   // A close is either the window's own last sample or a cut, and lies inside a window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((ending & cut) == '0) && ((close & ~active) == '0));
+
+  // A window that does not close on a sample includes the next one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (active[LAST-1:0] & ~close[LAST-1:0] & ~active[LAST:1]) == '0);
 
   // A run starts with no window open
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r);
