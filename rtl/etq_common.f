@@ -9,6 +9,8 @@ etq_nco.sv
 etq_mixer.sv
 etq_boxcar.sv
 etq_discriminator.sv
+etq_close_buffer.sv
+etq_tone_results.sv
 etq_readout_line.sv
 etq_branch.sv
 etq_pulse_player.sv

@@ -1,4 +1,4 @@
-// Discriminator, one lane
+// Discriminator
 
 module etq_discriminator
   import etq_pkg::*;
@@ -141,7 +141,7 @@ module etq_discriminator
     in_q_r <= in_q;
   end
 
-  // Register the coefficients. Both lanes of a tone load the same ones, and the keep
+  // Register the coefficients. Both paths of a tone load the same ones, and the keep
   // attribute stops synthesis from joining them, which would double their load.
   always_ff @(posedge i_clk) begin
     coef_a_r <= i_cfg.coef_a;
