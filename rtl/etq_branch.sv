@@ -6,22 +6,22 @@ module etq_branch
     parameter int N_TONES = 16,
     parameter int N_DRIVE = 16
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // Words are compared as TAG_W-bit tags, so the upper bits are unused
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [ WORD_COUNT_W-1:0]      i_word,
+    input  logic          [ WORD_COUNT_W-1:0] i_word,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                   i_running,
-    input  logic                                   i_start,
-    input  logic                                   i_stop,
-    input  etq_result_t   [      N_TONES-1:0][1:0] i_result,
-    input  etq_wait_cmd_t [      N_DRIVE-1:0]      i_wait_cmd,
-    input  etq_entry_t    [TABLE_ENTRIES-1:0]      i_table,
-    output etq_outcome_t  [      N_DRIVE-1:0]      o_outcome,
-    output etq_start_t    [      N_DRIVE-1:0]      o_fb_start,
-    output logic          [      N_DRIVE-1:0]      o_timeout,
-    output logic          [      N_DRIVE-1:0]      o_collision
+    input  logic                              i_running,
+    input  logic                              i_start,
+    input  logic                              i_stop,
+    input  etq_result_t   [      N_TONES-1:0] i_result,
+    input  etq_wait_cmd_t [      N_DRIVE-1:0] i_wait_cmd,
+    input  etq_entry_t    [TABLE_ENTRIES-1:0] i_table,
+    output etq_outcome_t  [      N_DRIVE-1:0] o_outcome,
+    output etq_start_t    [      N_DRIVE-1:0] o_fb_start,
+    output logic          [      N_DRIVE-1:0] o_timeout,
+    output logic          [      N_DRIVE-1:0] o_collision
 );
 
   localparam int SPAN_W = TIMEOUT_W + 1;
@@ -94,11 +94,11 @@ module etq_branch
   logic       [    N_DRIVE-1:0]                                  after_r;
   logic       [    N_DRIVE-1:0]                                  same_r;
   logic       [    N_DRIVE-1:0]                                  due_r;
-  logic       [    N_TONES-1:0][      LANES-1:0]                 hit_r;
-  logic       [    N_TONES-1:0][      LANES-1:0]                 hit_nxt;
-  logic       [    N_TONES-1:0][      LANES-1:0][  OFFSET_W-1:0] hit_offset_r;
-  logic       [    N_TONES-1:0][      LANES-1:0]                 hit_state_r;
-  logic       [    N_TONES-1:0][      LANES-1:0]                 hit_leak_r;
+  logic       [    N_TONES-1:0]                                  hit_r;
+  logic       [    N_TONES-1:0]                                  hit_nxt;
+  logic       [    N_TONES-1:0][   OFFSET_W-1:0]                 hit_offset_r;
+  logic       [    N_TONES-1:0]                                  hit_state_r;
+  logic       [    N_TONES-1:0]                                  hit_leak_r;
 
   // Vector and arm check stage
   logic       [    N_DRIVE-1:0][    N_TONES-1:0]                 counted;
@@ -220,9 +220,7 @@ module etq_branch
   // Register results
   always_comb begin
     for (int t = 0; t < N_TONES; t++) begin
-      for (int l = 0; l < LANES; l++) begin
-        hit_nxt[t][l] = i_result[t][l].valid && !i_result[t][l].aborted;
-      end
+      hit_nxt[t] = i_result[t].valid && !i_result[t].aborted;
     end
   end
 
@@ -238,11 +236,9 @@ module etq_branch
 
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < N_TONES; t++) begin
-      for (int l = 0; l < LANES; l++) begin
-        hit_offset_r[t][l] <= i_result[t][l].offset;
-        hit_state_r[t][l]  <= i_result[t][l].state;
-        hit_leak_r[t][l]   <= i_result[t][l].leak;
-      end
+      hit_offset_r[t] <= i_result[t].offset;
+      hit_state_r[t]  <= i_result[t].state;
+      hit_leak_r[t]   <= i_result[t].leak;
     end
   end
 
@@ -250,13 +246,8 @@ module etq_branch
   always_comb begin
     for (int d = 0; d < N_DRIVE; d++) begin
       for (int t = 0; t < N_TONES; t++) begin
-        counted[d][t] = 1'b0;
-        for (int l = 0; l < LANES; l++) begin
-          if (hit_r[t][l] && (after_r[d] || (same_r[d] && hit_offset_r[t][l] >= arm_offset_r[d])))
-          begin
-            counted[d][t] = 1'b1;
-          end
-        end
+        counted[d][t] = hit_r[t] &&
+            (after_r[d] || (same_r[d] && hit_offset_r[t] >= arm_offset_r[d]));
       end
       active[d]    = armed_r[d] && check_r[d];
       left[d]      = pending_r[d] & ~counted[d];
@@ -296,16 +287,13 @@ module etq_branch
     end
   end
 
-  // Update the result vector, later lane of a tone last
+  // Update the result vector from each word's last close
   always_comb begin
     rv_nxt = rv_r;
     for (int t = 0; t < N_TONES; t++) begin
-      if (hit_r[t][1] && (!hit_r[t][0] || hit_offset_r[t][1] > hit_offset_r[t][0])) begin
-        rv_nxt[t]           = hit_state_r[t][1];
-        rv_nxt[MAX_TONES+t] = hit_leak_r[t][1];
-      end else if (hit_r[t][0]) begin
-        rv_nxt[t]           = hit_state_r[t][0];
-        rv_nxt[MAX_TONES+t] = hit_leak_r[t][0];
+      if (hit_r[t]) begin
+        rv_nxt[t]           = hit_state_r[t];
+        rv_nxt[MAX_TONES+t] = hit_leak_r[t];
       end
     end
     if (i_start) begin
@@ -473,11 +461,9 @@ module etq_branch
   end
 
   for (genvar t = 0; t < N_TONES; t++) begin : g_result_check
-    for (genvar l = 0; l < LANES; l++) begin : g_lane
-      // Results arrive a fixed time after their close word
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_result[t][l].valid |-> i_result[t][l].word == word_tag - tag_t'(RESULT_LATENCY));
-    end
+    // Results arrive a fixed time after their close word
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result[t].valid |-> i_result[t].word == word_tag - tag_t'(RESULT_LATENCY));
   end
 
   for (genvar c = 0; c < N_DRIVE; c++) begin : g_collision_check
@@ -547,9 +533,7 @@ module etq_branch
   assign handoff_word = word_tag - tag_t'(HANDOFF);
 
   always_comb begin
-    for (int t = 0; t < N_TONES; t++) begin
-      tone_hit[t] = |hit_nxt[t];
-    end
+    tone_hit = hit_nxt;
     for (int d = 0; d < N_DRIVE; d++) begin
       masked_hit[d]      = |(owed_mask_r[d] & tone_hit);
       taken_outcome[d]   = o_outcome[d].valid && o_outcome[d].taken;

@@ -21,7 +21,6 @@ WAIT_W = 72
 ENTRY_W = 145
 OUTCOME_W = 3
 START_W = 8
-LANES = 2
 
 
 def build():
@@ -152,11 +151,11 @@ class BranchBench:
         # Pack the results that arrive in this cycle
         results = 0
         if plan.junk:
-            for slot in range(self.n_tones * LANES):
+            for slot in range(self.n_tones):
                 junk = plan.rng.getrandbits(RESULT_W - 1)
                 results |= junk << (RESULT_W * slot)
         for record in plan.arrivals.get(cycle, []):
-            slot = LANES * record.tone + record.lane
+            slot = record.tone
             results &= ~(((1 << RESULT_W) - 1) << (RESULT_W * slot))
             results |= pack_result(record) << (RESULT_W * slot)
         dut.i_result.value = results

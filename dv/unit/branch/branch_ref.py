@@ -61,7 +61,6 @@ class Result:
     seq: int = 0
     i: int = 0
     q: int = 0
-    lane: int = 0
 
     @property
     def sample(self):
@@ -123,7 +122,7 @@ class Run:
         assert 0 <= offset < SAMPLES_PER_WORD
         assert 0 <= word <= self.stop_word, f"result closes in word {word} after the stop word"
         same = [r for r in self.plan.run_results[self.index][tone] if r.word == word]
-        assert len(same) < 2, f"third result of tone {tone} in word {word}"
+        assert len(same) < SAMPLES_PER_WORD, f"ninth result of tone {tone} in word {word}"
         assert all(r.offset != offset for r in same), "two results on one sample"
         rng = self.plan.rng
         record = Result(
@@ -139,7 +138,6 @@ class Run:
             rng.getrandbits(48),
         )
         self.plan.run_results[self.index][tone].append(record)
-        self.plan.arrivals[self.cycle(word + RESULT_LATENCY)].append(record)
         return record
 
     def wait(self, channel, word, offset, mask, first=0, last=TABLE_ENTRIES - 1, timeout=64, label=""):
@@ -200,17 +198,15 @@ class Plan:
         return current
 
     def finish(self):
-        """Give lanes to the results of each tone and word."""
-        for run_results in self.run_results:
+        """Deliver the last close of each tone and word, as the fixed path does."""
+        for run, run_results in zip(self.runs, self.run_results):
             for tone_results in run_results:
                 by_word = defaultdict(list)
                 for record in tone_results:
                     by_word[record.word].append(record)
-                for records in by_word.values():
-                    lanes = [0, 1]
-                    self.rng.shuffle(lanes)
-                    for record, lane in zip(records, lanes):
-                        record.lane = lane
+                for word, records in by_word.items():
+                    last = max(records, key=lambda r: r.offset)
+                    self.arrivals[run.cycle(word + RESULT_LATENCY)].append(last)
 
 
 @dataclass

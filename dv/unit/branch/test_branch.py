@@ -195,7 +195,7 @@ async def test_wait_offset_rule(dut):
 
 @cocotb.test()
 async def test_two_results_one_word(dut):
-    """Two closes of one tone in one word: the higher offset sets the vector, in either lane."""
+    """Two closes of one tone in one word: the higher offset, the one delivered, sets the vector."""
     plan = Plan("two_in_word", N_TONES, N_DRIVE, seed=114)
     rng = random.Random(214)
     plan.idle(5)
@@ -225,7 +225,43 @@ async def test_two_results_one_word(dut):
             expect_arm(reference, wait, kind, index, close)
 
     await run_plan(dut, plan, intent)
-    print(f"two_in_word: {count} words with two closes of one tone, lanes shuffled, later close won")
+    print(f"two_in_word: {count} words with two closes of one tone, later close won")
+
+
+@cocotb.test()
+async def test_many_results_one_word(dut):
+    """Three to eight closes of one tone in one word: the last one decides, and the arm counts
+    the tone from its own sample."""
+    plan = Plan("many_in_word", N_TONES, N_DRIVE, seed=115)
+    rng = random.Random(215)
+    plan.idle(5)
+    spacing = 10
+    count = 24
+    run = plan.run(FIRST_WORD + spacing * count + 40)
+    table = list(empty_table())
+    table[0] = entry(state_bit(0) | leak_bit(0), state_bit(0), {0: 1})
+    table[1] = entry(state_bit(0) | leak_bit(0), leak_bit(0), {1: 2})
+    plan.set_table(0, table)
+    intents = []
+    for index in range(count):
+        word = FIRST_WORD + spacing * index
+        offsets = sorted(rng.sample(range(8), rng.randint(3, 8)))
+        final_state = rng.random() < 0.5
+        for offset in offsets[:-1]:
+            # Earlier closes carry the opposite bits, so a wrong pick shows
+            run.result(0, word, offset, not final_state, final_state)
+        run.result(0, word, offsets[-1], final_state, not final_state)
+        wait_offset = rng.randrange(0, offsets[-1] + 1)
+        channel = run.channel(word, word + HANDOFF)
+        wait = run.wait(channel, word, wait_offset, 1, 0, 1, timeout=2)
+        intents.append((wait, "taken", 0 if final_state else 1, word))
+
+    def intent(reference):
+        for wait, kind, index, close in intents:
+            expect_arm(reference, wait, kind, index, close)
+
+    await run_plan(dut, plan, intent)
+    print(f"many_in_word: {count} words with three to eight closes of one tone, last close won")
 
 
 @cocotb.test()
@@ -751,9 +787,14 @@ async def test_random(dut):
                 if rng.random() < 0.12:
                     offsets = sorted(rng.sample(range(8), 2 if rng.random() < 0.2 else 1))
                     for offset in offsets:
+                        # The unit sees only a word's last close. An aborted close shares its
+                        # word with a valid one only on the stop word, where every outcome is
+                        # cancelled, so here an aborted close stands alone in its word.
+                        state, leak, aborted = (rng.random() < 0.5, rng.random() < 0.3,
+                                                rng.random() < 0.05)
                         run.result(
-                            tone, word, offset, rng.random() < 0.5, rng.random() < 0.3,
-                            aborted=rng.random() < 0.05, truncated=rng.random() < 0.05,
+                            tone, word, offset, state, leak,
+                            aborted=aborted and len(offsets) == 1, truncated=rng.random() < 0.05,
                         )
 
         for channel in range(N_DRIVE):
