@@ -5,113 +5,83 @@ module etq_result_stream
 #(
     parameter int N_TONES = 16
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  etq_result_t [    N_TONES-1:0][1:0] i_result,
-    output logic        [N_TONES*128-1:0]      o_tdata,
-    output logic        [ N_TONES*16-1:0]      o_tkeep,
-    output logic                               o_tvalid,
-    input  logic                               i_tready,
-    output logic        [  2*N_TONES-1:0]      o_drop
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  etq_result_t [              N_TONES-1:0] i_record,
+    output logic        [     N_TONES*RECORD_W-1:0] o_tdata,
+    output logic        [N_TONES*RECORD_KEEP_W-1:0] o_tkeep,
+    output logic                                    o_tvalid,
+    input  logic                                    i_tready,
+    output logic        [              N_TONES-1:0] o_drop
 );
 
-  localparam int KEEP_W = RECORD_W / 8;
-  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_DEPTH = 16;
   localparam int STAGE_CELLS = STAGE_DEPTH + 1;
   localparam int STAGE_PTR_W = $clog2(STAGE_CELLS);
   localparam int STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
   // Step a pointer around the staging cells
   function automatic logic [STAGE_PTR_W-1:0] advance(input logic [STAGE_PTR_W-1:0] pointer,
-                                                     input logic [1:0] step);
+                                                     input logic step);
     logic [STAGE_PTR_W:0] sum;
     sum = (STAGE_PTR_W + 1)'(pointer) + (STAGE_PTR_W + 1)'(step);
     if (sum >= (STAGE_PTR_W + 1)'(STAGE_CELLS)) sum = sum - (STAGE_PTR_W + 1)'(STAGE_CELLS);
     return sum[STAGE_PTR_W-1:0];
   endfunction
 
-  logic                        load;
-  logic        [  N_TONES-1:0] slot_valid_r;
-  etq_record_t [  N_TONES-1:0] slot_record_r;
-  logic        [2*N_TONES-1:0] drop_nxt;
-  logic        [2*N_TONES-1:0] drop_r;
+  // Fields kept in staging, the tone being known from the slot
+  typedef struct packed {
+    logic                    aborted;
+    logic                    truncated;
+    logic                    leak;
+    logic                    state;
+    logic [SEQ_W-1:0]        seq;
+    logic signed [ACC_W-1:0] q;
+    logic signed [ACC_W-1:0] i;
+  } staged_t;
+
+  logic                  load;
+  logic    [N_TONES-1:0] slot_valid_r;
+  staged_t [N_TONES-1:0] slot_r;
+  logic    [N_TONES-1:0] drop_nxt;
+  logic    [N_TONES-1:0] drop_r;
 
   // Offer a new transfer when the last one is gone or taken
   assign load = !o_tvalid || i_tready;
 
   for (genvar t = 0; t < N_TONES; t++) begin : g_tone
-    etq_record_t [   STAGE_CELLS-1:0] stage_r;
-    etq_record_t [2**STAGE_PTR_W-1:0] stage_all;
+    staged_t     [   STAGE_CELLS-1:0] stage_r;
+    staged_t     [2**STAGE_PTR_W-1:0] stage_all;
+    staged_t                          incoming;
     logic        [   STAGE_PTR_W-1:0] head_r;
     logic        [   STAGE_PTR_W-1:0] tail_r;
-    logic        [   STAGE_PTR_W-1:0] next_cell;
     logic        [ STAGE_COUNT_W-1:0] count_r;
-    logic        [ STAGE_COUNT_W-1:0] room;
     logic                             pop;
-    logic                             swap;
-    etq_record_t [               1:0] lane_record;
-    etq_record_t                      older;
-    etq_record_t                      newer;
-    logic                             older_valid;
-    logic                             newer_valid;
-    logic                             older_lane;
-    logic                             write_older;
-    logic                             write_newer;
-    logic                             keep_older;
-    logic                             keep_newer;
-    logic        [               1:0] lane_drop;
+    logic                             keep;
+    etq_record_t                      record;
 
-    // Build the records of both lanes
     always_comb begin
-      for (int lane = 0; lane < 2; lane++) begin
-        lane_record[lane] = '0;
-        lane_record[lane].i = i_result[t][lane].i;
-        lane_record[lane].q = i_result[t][lane].q;
-        lane_record[lane].seq = i_result[t][lane].seq;
-        lane_record[lane].tone = TONE_IDX_W'(t);
-        lane_record[lane].state = i_result[t][lane].state;
-        lane_record[lane].leak = i_result[t][lane].leak;
-        lane_record[lane].truncated = i_result[t][lane].truncated;
-        lane_record[lane].aborted = i_result[t][lane].aborted;
-      end
+      incoming.aborted = i_record[t].aborted;
+      incoming.truncated = i_record[t].truncated;
+      incoming.leak = i_record[t].leak;
+      incoming.state = i_record[t].state;
+      incoming.seq = i_record[t].seq;
+      incoming.q = i_record[t].q;
+      incoming.i = i_record[t].i;
     end
 
-    // Order the two lanes by close offset, lane 0 first on a tie
-    assign swap = i_result[t][0].valid && i_result[t][1].valid &&
-        i_result[t][1].offset < i_result[t][0].offset;
-    assign older_lane = !i_result[t][0].valid || swap;
-    assign older_valid = i_result[t][0].valid || i_result[t][1].valid;
-    assign newer_valid = i_result[t][0].valid && i_result[t][1].valid;
-    assign older = lane_record[older_lane];
-    assign newer = lane_record[!older_lane];
-
-    // Write the two cells at the tail from registered state only. The spare cell keeps
-    // them clear of every staged record, so i_tready decides only which writes are kept.
-    assign next_cell = advance(tail_r, 2'd1);
-    assign write_older = older_valid;
-    assign write_newer = newer_valid && count_r < STAGE_COUNT_W'(STAGE_DEPTH);
-
+    // Write the cell at the tail from registered state only. The spare cell keeps it clear of
+    // every staged record, so i_tready decides only whether the write is kept.
     for (genvar c = 0; c < STAGE_CELLS; c++) begin : g_cell
       always_ff @(posedge i_clk) begin
-        if (write_older && tail_r == STAGE_PTR_W'(c)) stage_r[c] <= older;
-        else if (write_newer && next_cell == STAGE_PTR_W'(c)) stage_r[c] <= newer;
+        if (i_record[t].valid && tail_r == STAGE_PTR_W'(c)) stage_r[c] <= incoming;
       end
     end
 
-    // Count the room left after this cycle's load
+    // Keep the record when this cycle's load leaves room, and drop it otherwise
     assign pop = load && count_r != '0;
-    assign room = STAGE_COUNT_W'(STAGE_DEPTH) - count_r + STAGE_COUNT_W'(pop);
-    assign keep_older = older_valid && room >= STAGE_COUNT_W'(1);
-    assign keep_newer = newer_valid && room >= STAGE_COUNT_W'(2);
-
-    // Drop what finds no room, the newer record first
-    always_comb begin
-      lane_drop = '0;
-      lane_drop[older_lane] = older_valid && !keep_older;
-      lane_drop[!older_lane] = newer_valid && !keep_newer;
-    end
-
-    assign drop_nxt[2*t+:2] = lane_drop;
+    assign keep = i_record[t].valid && (count_r != STAGE_COUNT_W'(STAGE_DEPTH) || pop);
+    assign drop_nxt[t] = i_record[t].valid && !keep;
 
     // Advance the staging pointers
     always_ff @(posedge i_clk) begin
@@ -120,10 +90,9 @@ module etq_result_stream
         tail_r  <= '0;
         count_r <= '0;
       end else begin
-        head_r <= advance(head_r, {1'b0, pop});
-        tail_r <= advance(tail_r, 2'(keep_older) + 2'(keep_newer));
-        count_r <= count_r - STAGE_COUNT_W'(pop) + STAGE_COUNT_W'(keep_older) +
-            STAGE_COUNT_W'(keep_newer);
+        head_r  <= advance(head_r, pop);
+        tail_r  <= advance(tail_r, keep);
+        count_r <= count_r - STAGE_COUNT_W'(pop) + STAGE_COUNT_W'(keep);
       end
     end
 
@@ -139,11 +108,23 @@ module etq_result_stream
     end
 
     always_ff @(posedge i_clk) begin
-      if (pop) slot_record_r[t] <= stage_all[head_r];
+      if (pop) slot_r[t] <= stage_all[head_r];
     end
 
-    assign o_tdata[RECORD_W*t+:RECORD_W] = slot_valid_r[t] ? slot_record_r[t] : '0;
-    assign o_tkeep[KEEP_W*t+:KEEP_W] = {KEEP_W{slot_valid_r[t]}};
+    always_comb begin
+      record = '0;
+      record.aborted = slot_r[t].aborted;
+      record.truncated = slot_r[t].truncated;
+      record.leak = slot_r[t].leak;
+      record.state = slot_r[t].state;
+      record.tone = TONE_IDX_W'(t);
+      record.seq = slot_r[t].seq;
+      record.q = slot_r[t].q;
+      record.i = slot_r[t].i;
+    end
+
+    assign o_tdata[RECORD_W*t+:RECORD_W] = slot_valid_r[t] ? record : '0;
+    assign o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] = {RECORD_KEEP_W{slot_valid_r[t]}};
   end
 
   // Register the drops for the counters
@@ -176,16 +157,18 @@ module etq_result_stream
         int'(g_tone[t].head_r) < STAGE_CELLS && int'(g_tone[t].tail_r) < STAGE_CELLS &&
         (int'(g_tone[t].head_r) + int'(g_tone[t].count_r) - int'(g_tone[t].tail_r))
         inside {0, STAGE_CELLS});
-    a_kept_written :
+    a_record_or_drop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(g_tone[t].keep_older && !g_tone[t].write_older) &&
-        !(g_tone[t].keep_newer && !g_tone[t].write_newer));
+        i_record[t].valid |-> g_tone[t].keep != drop_nxt[t]);
+    a_drop_only_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        drop_nxt[t] |-> g_tone[t].count_r == STAGE_COUNT_W'(STAGE_DEPTH) && !i_tready);
     a_keep_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tkeep[KEEP_W*t+:KEEP_W] == '0 || o_tkeep[KEEP_W*t+:KEEP_W] == '1);
+        o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '0 || o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '1);
     a_empty_slot_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tkeep[KEEP_W*t+:KEEP_W] == '0 |-> o_tdata[RECORD_W*t+:RECORD_W] == '0);
+        o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '0 |-> o_tdata[RECORD_W*t+:RECORD_W] == '0);
   end
 
 endmodule
