@@ -4,7 +4,8 @@ module etq_mixer
   import etq_pkg::*;
 (
     input  logic                                              i_clk,
-    input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_sample,
+    input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_sample_cos,
+    input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_sample_sin,
     input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_cos,
     input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_sin,
     output logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] o_i,
@@ -55,12 +56,13 @@ module etq_mixer
     return sum;
   endfunction
 
-  // Multiply the bytes, for the sine product with the negation folded in
+  // Multiply the bytes, for the sine product with the negation folded in. The two products
+  // take their samples from separate registers, which halves the load on each sample bit.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       for (int p = 0; p < PARTS; p++) begin
-        cos_part_r[k][p] <= byte_product(i_sample[k], i_cos[k], p);
-        sin_part_r[k][p] <= negated_byte_product(i_sample[k], i_sin[k], p);
+        cos_part_r[k][p] <= byte_product(i_sample_cos[k], i_cos[k], p);
+        sin_part_r[k][p] <= negated_byte_product(i_sample_sin[k], i_sin[k], p);
       end
     end
   end
