@@ -5,22 +5,24 @@ module etq_readout_line
 #(
     parameter int TONES = 8
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic          [ CONV_WORD_W-1:0]      i_adc_tdata,
-    input  logic                                  i_adc_tvalid,
-    output logic                                  o_adc_tready,
-    input  logic          [WORD_COUNT_W-1:0]      i_word,
-    input  logic                                  i_running,
-    input  logic                                  i_start,
-    input  logic                                  i_stop,
-    input  etq_cmd_t      [       TONES-1:0]      i_window_cmd,
-    input  etq_cmd_t      [       TONES-1:0]      i_freq_cmd,
-    input  etq_cmd_t      [       TONES-1:0]      i_phase_cmd,
-    input  etq_disc_cfg_t [       TONES-1:0]      i_disc_cfg,
-    output etq_result_t   [       TONES-1:0][1:0] o_result,
-    output logic                                  o_adc_gap,
-    output logic          [       TONES-1:0]      o_overlap
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic            [ CONV_WORD_W-1:0]                       i_adc_tdata,
+    input  logic                                                     i_adc_tvalid,
+    output logic                                                     o_adc_tready,
+    input  logic            [WORD_COUNT_W-1:0]                       i_word,
+    input  logic                                                     i_running,
+    input  logic                                                     i_preroll,
+    input  logic                                                     i_start,
+    input  logic                                                     i_stop,
+    input  etq_window_cmd_t [       TONES-1:0]                       i_window_cmd,
+    input  etq_cmd_t        [       TONES-1:0]                       i_freq_cmd,
+    input  etq_cmd_t        [       TONES-1:0]                       i_phase_cmd,
+    input  etq_disc_cfg_t   [       TONES-1:0]                       i_disc_cfg,
+    output etq_result_t     [       TONES-1:0]                       o_fixed,
+    output etq_result_t     [       TONES-1:0]                       o_record,
+    output logic                                                     o_adc_gap,
+    output logic            [       TONES-1:0][SAMPLES_PER_WORD-1:0] o_overlap
 );
 
   logic adc_ready_r;
@@ -34,27 +36,31 @@ module etq_readout_line
       adc_gap_r   <= 1'b0;
     end else begin
       adc_ready_r <= 1'b1;
-      adc_gap_r   <= i_running && !i_adc_tvalid;
+      adc_gap_r   <= i_running && !i_preroll && !i_adc_tvalid;
     end
   end
 
-  assign adc_take = i_adc_tvalid && adc_ready_r;
+  // Ignore words offered in the pre-roll
+  assign adc_take = i_adc_tvalid && adc_ready_r && !i_preroll;
   assign o_adc_tready = adc_ready_r;
   assign o_adc_gap = adc_gap_r;
 
   for (genvar tone = 0; tone < TONES; tone++) begin : g_tone
-    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_word_r;
+    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_cos_word_r;
+    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_sin_word_r;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] cosine;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] sine;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_i;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_q;
-    etq_result_t [LANES-1:0] boxcar_result;
+    etq_result_t [SAMPLES_PER_WORD-1:0] close;
 
-    // Register the port word for this tone alone, zeros when none is offered. One register
-    // for all tones is too slow to drive their multipliers, and the keep attribute stops
-    // synthesis from joining the equal copies again.
+    // Register the port word twice for this tone, zeros when none is offered. Each copy
+    // drives the products of one carrier only, because one register for every product
+    // missed the clock on its load. The keep attribute stops synthesis from joining the
+    // equal copies again.
     always_ff @(posedge i_clk) begin
-      adc_word_r <= adc_take ? i_adc_tdata : '0;
+      adc_cos_word_r <= adc_take ? i_adc_tdata : '0;
+      adc_sin_word_r <= adc_take ? i_adc_tdata : '0;
     end
 
     etq_nco #(
@@ -71,12 +77,13 @@ module etq_readout_line
     );
 
     etq_mixer u_mixer (
-        .i_clk   (i_clk),
-        .i_sample(adc_word_r),
-        .i_cos   (cosine),
-        .i_sin   (sine),
-        .o_i     (product_i),
-        .o_q     (product_q)
+        .i_clk       (i_clk),
+        .i_sample_cos(adc_cos_word_r),
+        .i_sample_sin(adc_sin_word_r),
+        .i_cos       (cosine),
+        .i_sin       (sine),
+        .o_i         (product_i),
+        .o_q         (product_q)
     );
 
     etq_boxcar u_boxcar (
@@ -89,34 +96,33 @@ module etq_readout_line
         .i_window_cmd(i_window_cmd[tone]),
         .i_prod_i    (product_i),
         .i_prod_q    (product_q),
-        .o_result    (boxcar_result),
+        .o_close     (close),
         .o_overlap   (o_overlap[tone])
     );
 
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      etq_discriminator u_discriminator (
-          .i_clk   (i_clk),
-          .i_rst_n (i_rst_n),
-          .i_result(boxcar_result[lane]),
-          .i_cfg   (i_disc_cfg[tone]),
-          .o_result(o_result[tone][lane])
-      );
-
-      // Discriminated results carry their close word RESULT_LATENCY cycles later
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_result[tone][lane].valid |->
-          (o_result[tone][lane].word == TAG_W'(i_word - WORD_COUNT_W'(RESULT_LATENCY))));
-    end
+    etq_tone_results u_results (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_word  (i_word),
+        .i_start (i_start),
+        .i_close (close),
+        .i_cfg   (i_disc_cfg[tone]),
+        .o_fixed (o_fixed[tone]),
+        .o_record(o_record[tone])
+    );
   end
 
   // Ready is high in every cycle after the first edge out of reset
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_adc_tready);
 
-  // A gap is counted for every running cycle without a word
+  // A gap is counted for every running cycle outside the pre-roll without a word
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) |-> (o_adc_gap == $past(
-      i_running && !i_adc_tvalid
+      i_running && !i_preroll && !i_adc_tvalid
   )));
+
+  // The pre-roll lies inside the run
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_preroll |-> i_running);
 
 endmodule

@@ -7,7 +7,8 @@ module etq_regs
     parameter int TONES_PER_LINE = 8,
     parameter int N_DRIVE = 16,
     localparam int N_TONES = N_LINES * TONES_PER_LINE,
-    localparam int N_QUEUES = N_TONES + N_DRIVE
+    localparam int N_QUEUES = N_TONES + N_DRIVE,
+    localparam int N_CLOSES = N_TONES * SAMPLES_PER_WORD
 ) (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
@@ -60,8 +61,8 @@ module etq_regs
     input  logic          [      N_DRIVE-1:0]                    i_timeout,
     input  logic          [      N_DRIVE-1:0]                    i_branch_collision,
     input  logic          [      N_DRIVE-1:0]                    i_player_collision,
-    input  logic          [      N_TONES-1:0]                    i_overlap,
-    input  logic          [    2*N_TONES-1:0]                    i_drop,
+    input  logic          [     N_CLOSES-1:0]                    i_overlap,
+    input  logic          [      N_TONES-1:0]                    i_drop,
     input  logic          [      N_LINES-1:0]                    i_adc_gap,
     input  logic          [      N_DRIVE-1:0]                    i_dac_stall,
     output logic                                                 o_irq

@@ -6,32 +6,33 @@ module etq_regs_counters
     parameter  int N_LINES  = 2,
     parameter  int N_TONES  = 16,
     parameter  int N_DRIVE  = 16,
-    localparam int N_QUEUES = N_TONES + N_DRIVE
+    localparam int N_QUEUES = N_TONES + N_DRIVE,
+    localparam int N_CLOSES = N_TONES * SAMPLES_PER_WORD
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Events, one bit per source
-    input  logic [ N_QUEUES-1:0]                 i_late,
-    input  logic [ N_QUEUES-1:0]                 i_illegal,
-    input  logic [  N_DRIVE-1:0]                 i_timeout,
-    input  logic [  N_DRIVE-1:0]                 i_branch_collision,
-    input  logic [  N_DRIVE-1:0]                 i_player_collision,
-    input  logic [  N_TONES-1:0]                 i_overlap,
-    input  logic [2*N_TONES-1:0]                 i_drop,
-    input  logic [  N_LINES-1:0]                 i_adc_gap,
-    input  logic [  N_DRIVE-1:0]                 i_dac_stall,
-    input  logic                                 i_queue_full,
+    input  logic [N_QUEUES-1:0]                 i_late,
+    input  logic [N_QUEUES-1:0]                 i_illegal,
+    input  logic [ N_DRIVE-1:0]                 i_timeout,
+    input  logic [ N_DRIVE-1:0]                 i_branch_collision,
+    input  logic [ N_DRIVE-1:0]                 i_player_collision,
+    input  logic [N_CLOSES-1:0]                 i_overlap,
+    input  logic [ N_TONES-1:0]                 i_drop,
+    input  logic [ N_LINES-1:0]                 i_adc_gap,
+    input  logic [ N_DRIVE-1:0]                 i_dac_stall,
+    input  logic                                i_queue_full,
     // Register writes
-    input  logic [    ERR_W-1:0]                 i_error_clear,
-    input  logic [ COUNTERS-1:0]                 i_count_clear,
-    input  logic [    ERR_W-1:0]                 i_irq_enable,
+    input  logic [   ERR_W-1:0]                 i_error_clear,
+    input  logic [COUNTERS-1:0]                 i_count_clear,
+    input  logic [   ERR_W-1:0]                 i_irq_enable,
     // Register values
-    output logic [    ERR_W-1:0]                 o_error,
-    output logic [ COUNTERS-1:0][AXI_DATA_W-1:0] o_count,
-    output logic                                 o_irq
+    output logic [   ERR_W-1:0]                 o_error,
+    output logic [COUNTERS-1:0][AXI_DATA_W-1:0] o_count,
+    output logic                                o_irq
 );
 
-  localparam int EVENT_MAX_W = MAX_QUEUES;
+  localparam int EVENT_MAX_W = MAX_TONES * SAMPLES_PER_WORD;
   localparam int STEP_W = $clog2(EVENT_MAX_W + 1);
   localparam int LOW_W = STEP_W;
   localparam int HIGH_W = AXI_DATA_W - LOW_W;
@@ -72,9 +73,9 @@ module etq_regs_counters
     source = '0;
     source[COUNT_LATE][N_QUEUES-1:0] = i_late;
     source[COUNT_TIMEOUT][N_DRIVE-1:0] = i_timeout;
-    source[COUNT_DROP][2*N_TONES-1:0] = i_drop;
+    source[COUNT_DROP][N_TONES-1:0] = i_drop;
     source[COUNT_COLLISION][N_DRIVE-1:0] = collision;
-    source[COUNT_OVERLAP][N_TONES-1:0] = i_overlap;
+    source[COUNT_OVERLAP][N_CLOSES-1:0] = i_overlap;
     source[COUNT_ILLEGAL][N_QUEUES-1:0] = i_illegal;
     source[COUNT_ADC_GAP][N_LINES-1:0] = i_adc_gap;
     source[COUNT_DAC_STALL][N_DRIVE-1:0] = i_dac_stall;

@@ -48,69 +48,72 @@ module etq_top
 );
 
   // Port handshakes before the reset gate
-  logic                                                 axil_awready;
-  logic                                                 axil_wready;
-  logic                                                 axil_bvalid;
-  logic                                                 axil_arready;
-  logic                                                 axil_rvalid;
-  logic          [      N_LINES-1:0]                    adc_tready;
-  logic          [      N_DRIVE-1:0][  CONV_WORD_W-1:0] dac_tdata;
-  logic          [      N_DRIVE-1:0]                    dac_tvalid;
-  logic                                                 res_tvalid;
-  logic                                                 irq;
+  logic                                                      axil_awready;
+  logic                                                      axil_wready;
+  logic                                                      axil_bvalid;
+  logic                                                      axil_arready;
+  logic                                                      axil_rvalid;
+  logic            [      N_LINES-1:0]                       adc_tready;
+  logic            [      N_DRIVE-1:0][     CONV_WORD_W-1:0] dac_tdata;
+  logic            [      N_DRIVE-1:0]                       dac_tvalid;
+  logic                                                      res_tvalid;
+  logic                                                      irq;
 
   // Timebase
-  logic                                                 ctrl_start;
-  logic                                                 ctrl_stop;
-  logic          [ WORD_COUNT_W-1:0]                    word;
-  logic                                                 running;
-  logic                                                 run_start;
-  logic                                                 run_stop;
-  logic                                                 stopping;
-  logic                                                 idle;
-  logic                                                 start_held;
+  logic                                                      ctrl_start;
+  logic                                                      ctrl_stop;
+  logic            [ WORD_COUNT_W-1:0]                       word;
+  logic                                                      running;
+  logic                                                      run_start;
+  logic                                                      run_stop;
+  logic                                                      stopping;
+  logic                                                      idle;
+  logic                                                      start_held;
 
   // Queues
-  logic                                                 push_valid;
-  logic          [  QUEUE_IDX_W-1:0]                    push_queue;
-  etq_instr_t                                           push_instr;
-  logic          [     N_QUEUES-1:0]                    queue_clear;
-  logic          [     N_QUEUES-1:0]                    queue_full;
-  logic          [     N_QUEUES-1:0][QUEUE_LEVEL_W-1:0] queue_level;
-  logic          [     N_QUEUES-1:0]                    late;
-  logic          [     N_QUEUES-1:0]                    illegal;
+  logic                                                      push_valid;
+  logic            [  QUEUE_IDX_W-1:0]                       push_queue;
+  etq_instr_t                                                push_instr;
+  logic            [     N_QUEUES-1:0]                       queue_clear;
+  logic            [     N_QUEUES-1:0]                       queue_full;
+  logic            [     N_QUEUES-1:0][   QUEUE_LEVEL_W-1:0] queue_level;
+  logic            [     N_QUEUES-1:0]                       late;
+  logic            [     N_QUEUES-1:0]                       illegal;
 
   // Commands
-  etq_cmd_t      [      N_TONES-1:0]                    window_cmd;
-  etq_cmd_t      [      N_TONES-1:0]                    tone_freq_cmd;
-  etq_cmd_t      [      N_TONES-1:0]                    tone_phase_cmd;
-  etq_cmd_t      [      N_DRIVE-1:0]                    play_cmd;
-  etq_cmd_t      [      N_DRIVE-1:0]                    drive_freq_cmd;
-  etq_cmd_t      [      N_DRIVE-1:0]                    drive_phase_cmd;
-  etq_wait_cmd_t [      N_DRIVE-1:0]                    wait_cmd;
-  etq_outcome_t  [      N_DRIVE-1:0]                    outcome;
-  etq_start_t    [      N_DRIVE-1:0]                    fb_start;
+  etq_cmd_t        [      N_TONES-1:0]                       window_cmd;
+  etq_cmd_t        [      N_TONES-1:0]                       tone_freq_cmd;
+  etq_cmd_t        [      N_TONES-1:0]                       tone_phase_cmd;
+  etq_cmd_t        [      N_DRIVE-1:0]                       play_cmd;
+  etq_cmd_t        [      N_DRIVE-1:0]                       drive_freq_cmd;
+  etq_cmd_t        [      N_DRIVE-1:0]                       drive_phase_cmd;
+  etq_wait_cmd_t   [      N_DRIVE-1:0]                       wait_cmd;
+  etq_outcome_t    [      N_DRIVE-1:0]                       outcome;
+  etq_start_t      [      N_DRIVE-1:0]                       fb_start;
 
   // Settings
-  etq_disc_cfg_t [      N_TONES-1:0]                    disc_cfg;
-  etq_entry_t    [TABLE_ENTRIES-1:0]                    branch_table;
-  etq_wave_t     [      N_DRIVE-1:0][        WAVES-1:0] wave_table;
+  etq_disc_cfg_t   [      N_TONES-1:0]                       disc_cfg;
+  etq_entry_t      [TABLE_ENTRIES-1:0]                       branch_table;
+  etq_wave_t       [      N_DRIVE-1:0][           WAVES-1:0] wave_table;
 
   // Envelope access
-  etq_env_req_t  [      N_DRIVE-1:0]                    env_req;
-  logic          [      N_DRIVE-1:0]                    env_req_ready;
-  logic          [      N_DRIVE-1:0]                    env_rsp_valid;
-  logic          [      N_DRIVE-1:0][   ENV_WORD_W-1:0] env_rsp_rdata;
+  etq_env_req_t    [      N_DRIVE-1:0]                       env_req;
+  logic            [      N_DRIVE-1:0]                       env_req_ready;
+  logic            [      N_DRIVE-1:0]                       env_rsp_valid;
+  logic            [      N_DRIVE-1:0][      ENV_WORD_W-1:0] env_rsp_rdata;
 
   // Results and events
-  etq_result_t   [      N_TONES-1:0][        LANES-1:0] result;
-  logic          [      N_TONES-1:0]                    overlap;
-  logic          [LANES*N_TONES-1:0]                    drop;
-  logic          [      N_LINES-1:0]                    adc_gap;
-  logic          [      N_DRIVE-1:0]                    timeout;
-  logic          [      N_DRIVE-1:0]                    branch_collision;
-  logic          [      N_DRIVE-1:0]                    player_collision;
-  logic          [      N_DRIVE-1:0]                    dac_stall;
+  etq_window_cmd_t [      N_TONES-1:0]                       window_starts;
+  logic                                                      preroll;
+  etq_result_t     [      N_TONES-1:0]                       fixed;
+  etq_result_t     [      N_TONES-1:0]                       record;
+  logic            [      N_TONES-1:0][SAMPLES_PER_WORD-1:0] overlap;
+  logic            [      N_TONES-1:0]                       drop;
+  logic            [      N_LINES-1:0]                       adc_gap;
+  logic            [      N_DRIVE-1:0]                       timeout;
+  logic            [      N_DRIVE-1:0]                       branch_collision;
+  logic            [      N_DRIVE-1:0]                       player_collision;
+  logic            [      N_DRIVE-1:0]                       dac_stall;
 
   etq_regs #(
       .N_LINES       (N_LINES),
@@ -211,6 +214,19 @@ module etq_top
       .o_illegal        (illegal)
   );
 
+  // Spread each window command onto the start bus at its own sample
+  always_comb begin
+    for (int t = 0; t < N_TONES; t++) begin
+      window_starts[t] = '0;
+      window_starts[t].word = window_cmd[t].word;
+      window_starts[t].start[window_cmd[t].offset] = window_cmd[t].valid;
+      window_starts[t].len_m1[window_cmd[t].offset] = window_cmd[t].arg[WINDOW_LEN_W-1:0];
+    end
+  end
+
+  // The timebase does not report its pre-roll yet
+  assign preroll = 1'b0;
+
   // Readout lines
   for (genvar line = 0; line < N_LINES; line++) begin : g_line
     localparam int FIRST = line * TONES_PER_LINE;
@@ -225,13 +241,15 @@ module etq_top
         .o_adc_tready(adc_tready[line]),
         .i_word      (word),
         .i_running   (running),
+        .i_preroll   (preroll),
         .i_start     (run_start),
         .i_stop      (run_stop),
-        .i_window_cmd(window_cmd[FIRST+:TONES_PER_LINE]),
+        .i_window_cmd(window_starts[FIRST+:TONES_PER_LINE]),
         .i_freq_cmd  (tone_freq_cmd[FIRST+:TONES_PER_LINE]),
         .i_phase_cmd (tone_phase_cmd[FIRST+:TONES_PER_LINE]),
         .i_disc_cfg  (disc_cfg[FIRST+:TONES_PER_LINE]),
-        .o_result    (result[FIRST+:TONES_PER_LINE]),
+        .o_fixed     (fixed[FIRST+:TONES_PER_LINE]),
+        .o_record    (record[FIRST+:TONES_PER_LINE]),
         .o_adc_gap   (adc_gap[line]),
         .o_overlap   (overlap[FIRST+:TONES_PER_LINE])
     );
@@ -247,7 +265,7 @@ module etq_top
       .i_running  (running),
       .i_start    (run_start),
       .i_stop     (run_stop),
-      .i_result   (result),
+      .i_result   (fixed),
       .i_wait_cmd (wait_cmd),
       .i_table    (branch_table),
       .o_outcome  (outcome),
@@ -286,7 +304,7 @@ module etq_top
   ) u_result_stream (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_result(result),
+      .i_record(record),
       .o_tdata (o_res_tdata),
       .o_tkeep (o_res_tkeep),
       .o_tvalid(res_tvalid),
