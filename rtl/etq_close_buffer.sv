@@ -46,6 +46,7 @@ module etq_close_buffer
   endfunction
 
   entry_t [           DEPTH-1:0]             cell_r;
+  entry_t [        2**PTR_W-1:0]             cell_all;
   entry_t [SAMPLES_PER_WORD-1:0]             incoming;
   logic   [SAMPLES_PER_WORD-1:0]             close_valid;
   logic   [SAMPLES_PER_WORD-1:0]             close_last;
@@ -125,8 +126,13 @@ module etq_close_buffer
     end
   end
 
+  always_comb begin
+    cell_all = '0;
+    cell_all[DEPTH-1:0] = cell_r;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (pop) out_r <= cell_r[head_r];
+    if (pop) out_r <= cell_all[head_r];
   end
 
   always_comb begin

@@ -15,7 +15,6 @@ package etq_pkg;
   localparam int QUEUE_IDX_W = 5;
   localparam int TONE_IDX_W = 4;
   localparam int RV_W = 2 * MAX_TONES;
-  localparam int LANES = 2;
 
   // Timebase
   localparam int SAMPLE_COUNT_W = 64;
