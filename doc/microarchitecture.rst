@@ -32,10 +32,14 @@ Units
    * - ``etq_boxcar``
      - Window control, two lanes per tone, edge masks, 48-bit accumulators
    * - ``etq_discriminator``
-     - Shift and saturate, projection, two thresholds, one per lane
+     - Shift and saturate, projection, two thresholds
+   * - ``etq_close_buffer``
+     - Per-tone queue of a word's closes, one taken per cycle in window order
+   * - ``etq_tone_results``
+     - Per-tone fixed and serial discriminators, close buffer and record order
    * - ``etq_readout_line``
-     - ADC port register and, for each tone of a line, NCO, mixer, boxcar and
-       two discriminators
+     - ADC port registers and, for each tone of a line, NCO, mixer, boxcar and
+       result paths
    * - ``etq_branch``
      - Result vector, one arm per drive queue, 64-entry first-match table,
        feedback starts and outcomes
@@ -94,6 +98,12 @@ in the stop cycle for a word after the stop word discards it.
 Readout pipeline
 ----------------
 
+Each tone of a line has its own NCO, mixer, boxcar and result paths. The ADC
+word is registered twice per tone, once for the cosine products and once for
+the sine products, so that each sample bit drives only half of the tone's
+multipliers. A word offered in the pre-roll (``i_preroll``) is taken as zeros
+and is never counted as a gap.
+
 .. list-table::
    :header-rows: 1
 
@@ -107,23 +117,74 @@ Readout pipeline
    * - ``W + 3``
      - Products of word ``W`` leave the mixer (``PRODUCT_LATENCY``)
    * - ``W + 8``
-     - Boxcar results for windows that closed in word ``W``
-       (``BOXCAR_LATENCY``)
+     - Close vector of word ``W`` (``BOXCAR_LATENCY``), entry ``k`` for the
+       window whose last sample is offset ``k``
    * - ``W + 13``
-     - Discriminated results for close word ``W`` (``RESULT_LATENCY``)
+     - Fixed result of word ``W`` on ``o_fixed`` (``RESULT_LATENCY``)
+   * - ``W + 16`` or later
+     - Records of word ``W`` on ``o_record``, one per tone and cycle
 
-``o_result[t][lane]`` carries a one-cycle ``etq_result_t`` with the close word
-tag, close offset, sequence number and flags. Both lanes of a tone may be valid
-in one cycle, and then the one with the higher offset is the later window.
+The fixed path takes the word's last close, the valid entry with the highest
+offset, through its own discriminator. Its result is the only one that reaches
+the branch unit, and it arrives exactly in cycle ``W + 13``.
+
+The serial path gives every window its record. In cycle ``W + 8`` all closes
+of the word are written, in offset order, into the tone's close buffer, and
+the last one is marked. The buffer hands one close per cycle to the serial
+discriminator, which has the same five stages as the fixed one. A marked close
+does not use the serial decision. It takes the state and leakage bits of the
+fixed result of its word from a small queue, so the record carries exactly the
+bits that the branch unit used. Records therefore leave in window order, one
+per tone and cycle.
+
+.. list-table:: Result path sizes
+   :header-rows: 1
+
+   * - Store
+     - Entries per tone
+     - Reason
+   * - Close buffer
+     - 12
+     - With at most ``k + 9`` closes in ``k`` words and one taken per cycle,
+       at most 10 closes wait. The two spare entries are covered by an
+       overflow assertion.
+   * - Fixed decision queue
+     - 16
+     - One entry per word whose marker has not yet left the serial path
+   * - Stream staging
+     - 16
+     - The specification's staging depth
+
+A close waits at most 10 cycles in the buffer, so the serial discriminator
+samples the live set no later than cycle ``W + 19``, and the fixed one samples
+it in cycle ``W + 8``. The live set reaches the line one cycle after its COMMIT
+write is accepted in cycle ``c``, so every result of a close word up to
+``c - 32`` sees the old set and every result from ``c + 16`` on sees the new
+one. No set is captured with a close. An assertion in ``etq_tone_results``
+checks that no close reaches the serial discriminator more than 31 cycles
+after its close word.
 
 Branch path
 -----------
 
-Results reach ``etq_branch`` in cycle ``W + 13``. The unit registers its
-outputs ``o_outcome`` and ``o_fb_start`` in the hand-off cycle ``W + 20``
-(``HANDOFF``), where ``W`` is the satisfying close word, or
+``etq_branch`` takes one result per tone, ``o_fixed`` of the readout lines, in
+cycle ``W + 13``. Because it is the word's last close, it carries the highest
+close sample of the word, so it both sets the result vector and decides
+whether the tone counts for an arm. An aborted result closes only on the last
+sample of the stop word, where every outcome is cancelled, so the earlier
+closes that the fixed path does not deliver never change an outcome. The unit
+registers its outputs ``o_outcome`` and ``o_fb_start`` in the hand-off cycle
+``W + 20`` (``HANDOFF``), where ``W`` is the satisfying close word, or
 ``deadline + 20`` for a timeout outcome. Wait commands arrive in cycle
 ``T - 15``.
+
+Result stream
+-------------
+
+``etq_result_stream`` takes ``o_record`` of every tone and stages up to 16
+records per tone. A record that arrives while its staging is full and the
+offered transfer is not taken is dropped, and the tone's bit of ``o_drop`` is
+set for one cycle. The stream never holds back the result paths.
 
 Pulse player
 ------------

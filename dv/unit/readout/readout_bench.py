@@ -2,6 +2,7 @@
 
 import math
 import os
+import random
 from dataclasses import dataclass
 
 import cocotb
@@ -21,9 +22,18 @@ TAG_MASK = (1 << 24) - 1
 FULL_SCALE_PER_SAMPLE = 1 << 30
 
 CMD_W = 60
+WINDOW_CMD_W = 160
+LEN_W = 16
 CFG_W = 137
 RESULT_W = 144
-LANES = 2
+PREROLL = 16
+WORD_MASK = (1 << 61) - 1
+
+# A COMMIT accepted in cycle c reaches the live set in cycle c + 1. A result of close word W
+# must use the old set when W <= c - 32 and the new one when W >= c + 16, so it is judged by a
+# set in force in one cycle from W - 15 to W + 32.
+RECORD_SET_FIRST = 1 - 16
+RECORD_SET_LAST = 32
 
 
 def tones():
@@ -34,6 +44,17 @@ def tones():
 def pack_cmd(word, offset, arg):
     """Pack a valid etq_cmd_t."""
     return (1 << 59) | ((word & TAG_MASK) << 35) | ((offset & 7) << 32) | (arg & 0xFFFFFFFF)
+
+
+def pack_window_cmd(word, starts):
+    """Pack an etq_window_cmd_t from {offset: length}."""
+    start_bits = 0
+    lengths = 0
+    for offset, length in starts.items():
+        start_bits |= 1 << offset
+        lengths |= (length - 1) << (LEN_W * offset)
+    return (start_bits << (24 + LEN_W * SAMPLES_PER_WORD)) | (
+        (word & TAG_MASK) << (LEN_W * SAMPLES_PER_WORD)) | lengths
 
 
 @dataclass(frozen=True)
@@ -133,8 +154,14 @@ class Scenario:
 
     def window(self, tone, start, length):
         assert 1 <= length <= 65536
-        word = self._command_word(self.windows[tone], start, "WINDOW")
-        self.windows[tone][word] = (start % SAMPLES_PER_WORD, length)
+        word = start // SAMPLES_PER_WORD
+        starts = self.windows[tone].get(word, {})
+        if not starts:
+            self._command_word(self.windows[tone], start, "WINDOW")
+        offset = start % SAMPLES_PER_WORD
+        assert offset not in starts, f"two WINDOW commands for sample {start}"
+        starts[offset] = length
+        self.windows[tone][word] = starts
 
     def set_freq(self, tone, sample, value):
         word = self._command_word(self.freq_cmds[tone], sample, "SET_FREQ")
@@ -156,10 +183,10 @@ class Scenario:
                 current = cfg
         return current
 
-    def allowed_cfgs(self, tone, close_word):
-        """Sets in force within 15 words of a close word."""
+    def allowed_cfgs(self, tone, close_word, first=-CMD_LEAD, last=CMD_LEAD):
+        """Sets in force from first to last cycles around a close word."""
         allowed = []
-        for word in range(close_word - CMD_LEAD, close_word + CMD_LEAD + 1):
+        for word in range(close_word + first, close_word + last + 1):
             cfg = self.cfg_at(tone, word)
             if cfg not in allowed:
                 allowed.append(cfg)
@@ -210,8 +237,9 @@ class ReadoutModel:
         table = self.sc.windows[tone]
         starts = [
             (SAMPLES_PER_WORD * word + offset, length)
-            for word, (offset, length) in sorted(table.items())
+            for word, group in sorted(table.items())
             if word <= self.sc.stop_word
+            for offset, length in sorted(group.items())
         ]
         for index, (start, length) in enumerate(starts):
             end = start + length - 1
@@ -250,8 +278,28 @@ class ReadoutModel:
                     "q": q_sum,
                     "cycle": close_word + RESULT_LATENCY,
                     "cfgs": self.sc.allowed_cfgs(tone, close_word),
+                    "record_cfgs": self.sc.allowed_cfgs(
+                        tone, close_word, RECORD_SET_FIRST, RECORD_SET_LAST
+                    ),
                 }
             )
+
+
+def read_results(handle, count, name):
+    """Valid etq_result_t elements of a packed array output, as (index, fields)."""
+    text = str(handle.value)
+    total = len(text)
+    results = []
+    for element in range(count):
+        low = RESULT_W * element
+        bits = text[total - low - RESULT_W : total - low]
+        if bits[0] not in "01":
+            raise AssertionError(f"{name}: result valid bit unknown ({bits[0]})")
+        if bits[0] == "1":
+            if any(b not in "01" for b in bits):
+                raise AssertionError(f"{name}: valid result with unknown bits {bits}")
+            results.append((element, unpack_result(int(bits, 2))))
+    return results
 
 
 class ReadoutBench:
@@ -264,12 +312,15 @@ class ReadoutBench:
         self.nco_state = [(0, 0)] * self.tones
         self.worst_fraction = 0.0
         self.results_checked = 0
+        self.records_checked = 0
+        self.worst_record_delay = 0
         cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
 
     def _idle_inputs(self):
         dut = self.dut
         dut.i_word.value = 0
         dut.i_running.value = 0
+        dut.i_preroll.value = 0
         dut.i_start.value = 0
         dut.i_stop.value = 0
         dut.i_adc_tdata.value = 0
@@ -299,154 +350,167 @@ class ReadoutBench:
             await ReadOnly()
             if index == 0:
                 continue
-            results, overlap, gap, ready = self._sample()
-            if results or overlap or gap:
-                stray.append((index, results, overlap, gap))
+            fixed, records, overlap, gap, ready = self._sample()
+            if fixed or records or overlap or gap:
+                stray.append((index, fixed, records, overlap, gap))
             assert ready == 1, f"{self.name}: o_adc_tready low in an idle cycle"
         assert not stray, f"{self.name}: outputs while idle: {stray[:4]}"
 
     def _sample(self):
-        """Valid results, overlap and gap pulses and ready of this cycle."""
+        """Fixed results, records, overlap and gap pulses and ready of this cycle."""
         dut = self.dut
-        results = []
-        try:
-            packed = dut.o_result.value.to_unsigned()
-            width = RESULT_W
-            for element in range(self.tones * LANES):
-                value = (packed >> (width * element)) & ((1 << width) - 1)
-                if value >> 143:
-                    results.append((element // LANES, element % LANES, unpack_result(value)))
-        except ValueError:
-            text = str(dut.o_result.value)
-            total = len(text)
-            for element in range(self.tones * LANES):
-                low = RESULT_W * element
-                bits = text[total - low - RESULT_W : total - low]
-                if bits[0] not in "01":
-                    raise AssertionError(f"{self.name}: result valid bit unknown ({bits[0]})")
-                if bits[0] == "1":
-                    if any(b not in "01" for b in bits):
-                        raise AssertionError(f"{self.name}: valid result with unknown bits {bits}")
-                    results.append((element // LANES, element % LANES, unpack_result(int(bits, 2))))
+        fixed = read_results(dut.o_fixed, self.tones, self.name)
+        records = read_results(dut.o_record, self.tones, self.name)
         try:
             overlap = as_int(dut.o_overlap)
             gap = as_int(dut.o_adc_gap)
             ready = as_int(dut.o_adc_tready)
         except ValueError as error:
             raise AssertionError(f"{self.name}: unknown control output: {error}") from error
-        return results, overlap, gap, ready
+        return fixed, records, overlap, gap, ready
 
     async def run(self, sc, idle_after=6):
-        """Drive one run with its drain, then check it against the model."""
+        """Drive one run with its pre-roll and drain, then check it against the model."""
         dut = self.dut
         model = ReadoutModel(sc, self.nco_state)
         adc = sc.adc_words()
         stop = sc.stop_word
-        observed = []
-        overlaps = [[] for _ in range(sc.tones)]
+        fixed_seen = []
+        records_seen = []
+        overlaps = [0] * sc.tones
         gaps = []
+        junk = random.Random(sc.words)
         print(
-            f"{self.name}: run of {sc.words} words, stop word {stop}, "
-            f"{len(model.results)} results expected"
+            f"{self.name}: run of {sc.words} words after a pre-roll of {PREROLL}, "
+            f"stop word {stop}, {len(model.results)} results expected"
         )
-        for word in range(stop + 1 + DRAIN_CYCLES):
+        for word in range(-PREROLL, stop + 1 + DRAIN_CYCLES):
             await RisingEdge(dut.i_clk)
             running = word <= stop
-            dut.i_word.value = word
+            preroll = word < 0
+            dut.i_word.value = word & WORD_MASK
             dut.i_running.value = int(running)
-            dut.i_start.value = int(word == 0)
+            dut.i_preroll.value = int(preroll)
+            dut.i_start.value = int(word == -PREROLL)
             dut.i_stop.value = int(word == stop)
-            dut.i_adc_tdata.value = adc[word] if running else 0
-            dut.i_adc_tvalid.value = int(not (running and word in sc.gaps))
-            window = freq = phase = cfg = 0
+            if preroll:
+                # Words offered in the pre-roll are ignored and their gaps never counted
+                dut.i_adc_tdata.value = junk.getrandbits(128)
+                dut.i_adc_tvalid.value = junk.getrandbits(1)
+            else:
+                dut.i_adc_tdata.value = adc[word] if running else 0
+                dut.i_adc_tvalid.value = int(not (running and word in sc.gaps))
+            window = freq = phase = 0
+            cfg = 0
             target = word + CMD_LEAD
             for tone in range(sc.tones):
                 shift = CMD_W * tone
                 if word < stop:
-                    for table, name in (
-                        (sc.windows[tone], "window"),
-                        (sc.freq_cmds[tone], "freq"),
-                        (sc.phase_cmds[tone], "phase"),
-                    ):
+                    if target in sc.windows[tone]:
+                        window |= pack_window_cmd(target, sc.windows[tone][target]) << (
+                            WINDOW_CMD_W * tone
+                        )
+                    for table, name in ((sc.freq_cmds[tone], "freq"), (sc.phase_cmds[tone], "phase")):
                         if target in table:
                             offset, arg = table[target]
-                            if name == "window":
-                                arg = arg - 1
-                                window |= pack_cmd(target, offset, arg) << shift
-                            elif name == "freq":
+                            if name == "freq":
                                 freq |= pack_cmd(target, offset, arg) << shift
                             else:
                                 phase |= pack_cmd(target, offset, arg) << shift
-                cfg |= sc.cfg_at(tone, word).pack() << (CFG_W * tone)
+                cfg |= sc.cfg_at(tone, max(word, 0)).pack() << (CFG_W * tone)
             dut.i_window_cmd.value = window
             dut.i_freq_cmd.value = freq
             dut.i_phase_cmd.value = phase
             dut.i_disc_cfg.value = cfg
             await ReadOnly()
-            results, overlap, gap, ready = self._sample()
-            if running and word > 0:
+            fixed, records, overlap, gap, ready = self._sample()
+            if running and word > -PREROLL:
                 assert ready == 1, f"{self.name}: o_adc_tready low in cycle W={word}"
-            for tone, lane, fields in results:
-                observed.append((word, tone, lane, fields))
+            for tone, fields in fixed:
+                fixed_seen.append((word, tone, fields))
+            for tone, fields in records:
+                records_seen.append((word, tone, fields))
             for tone in range(sc.tones):
-                if (overlap >> tone) & 1:
-                    overlaps[tone].append(word)
+                overlaps[tone] += bin((overlap >> (SAMPLES_PER_WORD * tone)) & 0xFF).count("1")
             if gap:
                 gaps.append(word)
-            if word and word % 2048 == 0:
-                print(f"{self.name}: cycle W={word}, {len(observed)} results so far")
+            if word > 0 and word % 2048 == 0:
+                print(f"{self.name}: cycle W={word}, {len(records_seen)} records so far")
         await self.idle(idle_after)
         self.nco_state = model.nco_end
-        self.check(sc, model, observed, overlaps, gaps)
-        return model, observed
+        self.check(sc, model, fixed_seen, records_seen, overlaps, gaps)
+        return model, records_seen
 
-    def check(self, sc, model, observed, overlaps, gaps):
-        errors = []
-        expected = {}
-        for result in model.results:
-            expected.setdefault((result["tone"], result["cycle"]), []).append(result)
-        seen = {}
-        for cycle, tone, lane, fields in observed:
-            seen.setdefault((tone, cycle), []).append((lane, fields))
+    def _check_sums(self, label, fields, result, errors):
+        """Fields and I/Q of one observed result against its expected window."""
+        for name in ("word", "offset", "seq", "truncated", "aborted"):
+            if fields[name] != result[name]:
+                errors.append(f"{label}: {name} {fields[name]} expected {result[name]}")
+        tolerance = dsp.integral_tolerance(result["length"])
         worst = 0.0
-        for key in sorted(set(expected) | set(seen)):
-            tone, cycle = key
-            want = sorted(expected.get(key, []), key=lambda r: r["offset"])
-            got = sorted(seen.get(key, []), key=lambda g: g[1]["offset"])
-            if len(want) != len(got):
+        for name in ("i", "q"):
+            error = abs(fields[name] - result[name])
+            worst = max(worst, error / (result["length"] * FULL_SCALE_PER_SAMPLE))
+            if error > tolerance:
                 errors.append(
-                    f"tone {tone} cycle W={cycle}: expected {len(want)} results "
-                    f"{[(r['seq'], r['offset']) for r in want]}, seen {len(got)} "
-                    f"{[(f['seq'], f['word'], f['offset'], l) for l, f in got]}"
+                    f"{label}: {name.upper()} {fields[name]} expected {result[name]:.1f} "
+                    f"error {error:.0f} over the tolerance {tolerance}"
                 )
+        return worst
+
+    def check(self, sc, model, fixed_seen, records_seen, overlaps, gaps):
+        errors = []
+        worst = 0.0
+        # Fixed path: the last close of each tone and word, RESULT_LATENCY after the word
+        last_close = {}
+        for result in model.results:
+            key = (result["tone"], result["cycle"])
+            if key not in last_close or result["offset"] > last_close[key]["offset"]:
+                last_close[key] = result
+        seen = {}
+        for cycle, tone, fields in fixed_seen:
+            seen.setdefault((tone, cycle), []).append(fields)
+        fixed_bits = {}
+        for key in sorted(set(last_close) | set(seen)):
+            tone, cycle = key
+            got = seen.get(key, [])
+            if key not in last_close or len(got) != 1:
+                errors.append(f"tone {tone} cycle W={cycle}: {len(got)} fixed results, expected "
+                              f"{int(key in last_close)}")
                 continue
-            for result, (lane, fields) in zip(want, got):
-                label = f"tone {tone} seq {result['seq']} lane {lane} close {result['end']}"
-                for name in ("word", "offset", "seq", "truncated", "aborted"):
-                    if fields[name] != result[name]:
-                        errors.append(f"{label}: {name} {fields[name]} expected {result[name]}")
-                tolerance = dsp.integral_tolerance(result["length"])
-                for name in ("i", "q"):
-                    error = abs(fields[name] - result[name])
-                    fraction = error / (result["length"] * FULL_SCALE_PER_SAMPLE)
-                    worst = max(worst, fraction)
-                    if error > tolerance:
-                        errors.append(
-                            f"{label}: {name.upper()} {fields[name]} expected {result[name]:.1f} "
-                            f"error {error:.0f} over the tolerance {tolerance}"
-                        )
-                verdicts = [cfg.judge(fields["i"], fields["q"]) for cfg in result["cfgs"]]
-                if (bool(fields["state"]), bool(fields["leak"])) not in verdicts:
-                    errors.append(
-                        f"{label}: state {fields['state']} leak {fields['leak']}, "
-                        f"expected one of {verdicts} for I {fields['i']} Q {fields['q']}"
-                    )
-                self.results_checked += 1
+            result = last_close[key]
+            fields = got[0]
+            label = f"tone {tone} seq {result['seq']} fixed close {result['end']}"
+            worst = max(worst, self._check_sums(label, fields, result, errors))
+            verdicts = [cfg.judge(fields["i"], fields["q"]) for cfg in result["cfgs"]]
+            bits = (bool(fields["state"]), bool(fields["leak"]))
+            if bits not in verdicts:
+                errors.append(f"{label}: state/leak {bits}, expected one of {verdicts} "
+                              f"for I {fields['i']} Q {fields['q']}")
+            fixed_bits[(tone, result["seq"])] = bits
+            self.results_checked += 1
+        # Records: every window once per tone, in window order
         for tone in range(sc.tones):
-            if len(overlaps[tone]) != model.truncations[tone]:
+            want = [r for r in model.results if r["tone"] == tone]
+            got = [(cycle, fields) for cycle, t, fields in records_seen if t == tone]
+            if len(got) != len(want):
+                errors.append(f"tone {tone}: {len(got)} records, expected {len(want)}")
+            for (cycle, fields), result in zip(got, want):
+                label = f"tone {tone} seq {result['seq']} record close {result['end']}"
+                worst = max(worst, self._check_sums(label, fields, result, errors))
+                verdicts = [cfg.judge(fields["i"], fields["q"]) for cfg in result["record_cfgs"]]
+                bits = (bool(fields["state"]), bool(fields["leak"]))
+                if bits not in verdicts:
+                    errors.append(f"{label}: state/leak {bits}, expected one of {verdicts}")
+                marked = fixed_bits.get((tone, result["seq"]))
+                if marked is not None and bits != marked:
+                    errors.append(f"{label}: last close carries {bits}, fixed path gave {marked}")
+                self.worst_record_delay = max(self.worst_record_delay, cycle - result["end"] // 8)
+                self.records_checked += 1
+        for tone in range(sc.tones):
+            if overlaps[tone] != model.truncations[tone]:
                 errors.append(
-                    f"tone {tone}: {len(overlaps[tone])} overlap pulses in cycles "
-                    f"{overlaps[tone][:8]}, expected {model.truncations[tone]}"
+                    f"tone {tone}: {overlaps[tone]} overlap bits, expected {model.truncations[tone]}"
                 )
         running_gaps = len([w for w in sc.gaps if w <= sc.stop_word])
         if len(gaps) != running_gaps:
@@ -455,9 +519,10 @@ class ReadoutBench:
             )
         self.worst_fraction = max(self.worst_fraction, worst)
         print(
-            f"{self.name}: {len(observed)} results seen, {len(model.results)} expected, "
-            f"worst I/Q error {worst:.3e} of full scale (limit {2.0**-14:.3e}), "
-            f"overlap pulses {[len(o) for o in overlaps]}, gap pulses {len(gaps)}"
+            f"{self.name}: {len(fixed_seen)} fixed results and {len(records_seen)} records seen, "
+            f"{len(model.results)} windows expected, worst I/Q error {worst:.3e} of full scale "
+            f"(limit {2.0**-14:.3e}), overlap bits {overlaps}, gap pulses {len(gaps)}, "
+            f"longest close word to record {self.worst_record_delay} cycles"
         )
         for line in errors[:25]:
             print(f"{self.name}: MISMATCH {line}")

@@ -55,7 +55,10 @@ async def run_all(dut, name, scenarios):
         await bench.reset()
         for sc in scenarios:
             await bench.run(sc)
-        print(f"{name}: {bench.results_checked} results checked")
+        print(
+            f"{name}: {bench.results_checked} fixed results and {bench.records_checked} records "
+            "checked"
+        )
 
     await guarded(dut, body(), budget(*scenarios), name)
     return bench
@@ -138,7 +141,7 @@ async def test_back_to_back(dut):
 
 @cocotb.test()
 async def test_two_closes_in_one_word(dut):
-    """Two windows of one tone closing in one word reach both lanes."""
+    """Two windows of one tone closing in one word both give records, in window order."""
     sc, rng = base_scenario("two_closes", START_WORD + 120, 105)
     for tone in range(sc.tones):
         word = START_WORD + tone
@@ -162,6 +165,35 @@ async def test_two_closes_in_one_word(dut):
         sc.window(tone, 8 * word + 7, 2)
         sc.window(tone, 8 * (word + 1) + 1, 7)
     await run_all(dut, "two_closes", [sc])
+
+
+@cocotb.test()
+async def test_eight_windows_in_one_word(dut):
+    """Eight one-sample windows in one word, and a carried window closing on sample 0
+    followed by seven one-sample windows."""
+    sc, rng = base_scenario("eight_windows", START_WORD + 120, 116)
+    for tone in range(sc.tones):
+        word = START_WORD + 2 * tone
+        for offset in range(8):
+            sc.window(tone, 8 * word + offset, 1)
+        word += 20
+        # Carried window ending on sample 0, then one sample on each of 1 to 7
+        sc.window(tone, 8 * (word - 3) + 5, 20)
+        for offset in range(1, 8):
+            sc.window(tone, 8 * word + offset, 1)
+        word += 20
+        # Four windows of two samples, the first two cut short by their successors
+        sc.window(tone, 8 * word, 3)
+        sc.window(tone, 8 * word + 2, 4)
+        sc.window(tone, 8 * word + 4, 2)
+        sc.window(tone, 8 * word + 6, 2)
+        word += 20
+        # Eight one-sample windows again, right after a long one ends on the word before
+        sc.window(tone, 8 * (word - 8), 64)
+        for offset in range(8):
+            sc.window(tone, 8 * word + offset, 1)
+    print("eight_windows: full words of one-sample windows, a carried close, truncation inside a word")
+    await run_all(dut, "eight_windows", [sc])
 
 
 @cocotb.test()
@@ -489,3 +521,49 @@ async def test_settings_change(dut):
             for index, word in enumerate(range(change - 20, change + 30, 5)):
                 sc.set_disc(tone, word, new if index % 2 == 0 else old)
     await run_all(dut, "settings_change", [sc])
+
+
+@cocotb.test()
+async def test_commit_around_burst(dut):
+    """A set change in each cycle from 24 before to 40 after a burst of eight closes."""
+    rng = random.Random(117)
+    spacing = 100
+    delays = list(range(-24, 41))
+    first_burst = START_WORD + 10
+    sc = Scenario("commit_burst", first_burst + spacing * len(delays) + 20)
+    sc.adc = random_adc(np.random.default_rng(117), len(sc.adc))
+    for tone in range(sc.tones):
+        sc.set_freq(tone, 8 * FIRST_GOOD_WORD, rng.getrandbits(32))
+        sc.set_phase(tone, 8 * FIRST_GOOD_WORD, rng.getrandbits(32))
+    # The two sets disagree on the state of nearly every result
+    first = DiscCfg(4, 90000, 30000, 0, 1 << 35)
+    second = DiscCfg(4, -90000, -30000, 0, -(1 << 35))
+    needs = {"old": 0, "new": 0, "either": 0}
+    for tone in range(sc.tones):
+        sc.disc[tone] = [(0, first)]
+        current = first
+        for index, delay in enumerate(delays):
+            word = first_burst + spacing * index
+            # Eight closes in the burst word and one more in the next
+            for offset in range(8):
+                sc.window(tone, 8 * word + offset, 1)
+            sc.window(tone, 8 * (word + 1) + 3 + tone % 4, 1)
+            commit = word + delay
+            following = second if current == first else first
+            sc.set_disc(tone, commit + 1, following)
+            current = following
+            if tone == 0:
+                for close_word in (word, word + 1):
+                    if close_word <= commit - 32:
+                        needs["old"] += 1
+                    elif close_word >= commit + 16:
+                        needs["new"] += 1
+                    else:
+                        needs["either"] += 1
+    print(
+        f"commit_burst: {len(delays)} bursts per tone, close words needing the old set "
+        f"{needs['old']}, the new set {needs['new']}, either {needs['either']}"
+    )
+    bench = await run_all(dut, "commit_burst", [sc])
+    print(f"commit_burst: {bench.records_checked} records checked, longest close word to record "
+          f"{bench.worst_record_delay} cycles")
