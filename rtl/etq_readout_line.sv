@@ -46,22 +46,11 @@ module etq_readout_line
   assign o_adc_gap = adc_gap_r;
 
   for (genvar tone = 0; tone < TONES; tone++) begin : g_tone
-    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_cos_word_r;
-    (* keep *) logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] adc_sin_word_r;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] cosine;
     logic signed [SAMPLES_PER_WORD-1:0][SAMPLE_W-1:0] sine;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_i;
     logic signed [SAMPLES_PER_WORD-1:0][PRODUCT_W-1:0] product_q;
     etq_result_t [SAMPLES_PER_WORD-1:0] close;
-
-    // Register the port word twice for this tone, zeros when none is offered. Each copy
-    // drives the products of one carrier only, because one register for every product
-    // missed the clock on its load. The keep attribute stops synthesis from joining the
-    // equal copies again.
-    always_ff @(posedge i_clk) begin
-      adc_cos_word_r <= adc_take ? i_adc_tdata : '0;
-      adc_sin_word_r <= adc_take ? i_adc_tdata : '0;
-    end
 
     etq_nco #(
         .ADVANCE(READOUT_NCO_ADVANCE)
@@ -77,13 +66,13 @@ module etq_readout_line
     );
 
     etq_mixer u_mixer (
-        .i_clk       (i_clk),
-        .i_sample_cos(adc_cos_word_r),
-        .i_sample_sin(adc_sin_word_r),
-        .i_cos       (cosine),
-        .i_sin       (sine),
-        .o_i         (product_i),
-        .o_q         (product_q)
+        .i_clk     (i_clk),
+        .i_take    (adc_take),
+        .i_adc_word(i_adc_tdata),
+        .i_cos     (cosine),
+        .i_sin     (sine),
+        .o_i       (product_i),
+        .o_q       (product_q)
     );
 
     etq_boxcar u_boxcar (
