@@ -45,16 +45,22 @@ module etq_close_buffer
     return sum[PTR_W-1:0];
   endfunction
 
+  // Turn a one-hot mark by a number of cells
+  function automatic logic [DEPTH-1:0] rotate(input logic [DEPTH-1:0] mark,
+                                              input logic [RANK_W-1:0] step);
+    return (mark << step) | (mark >> (DEPTH - int'(step)));
+  endfunction
+
   entry_t [           DEPTH-1:0]             cell_r;
   entry_t [        2**PTR_W-1:0]             cell_all;
   entry_t [SAMPLES_PER_WORD-1:0]             incoming;
   logic   [SAMPLES_PER_WORD-1:0]             close_valid;
   logic   [SAMPLES_PER_WORD-1:0]             close_last;
   logic   [SAMPLES_PER_WORD-1:0][RANK_W-1:0] rank;
-  logic   [SAMPLES_PER_WORD-1:0][ PTR_W-1:0] target;
   logic   [          RANK_W-1:0]             arrivals;
   logic   [           PTR_W-1:0]             head_r;
   logic   [           PTR_W-1:0]             tail_r;
+  logic   [           DEPTH-1:0]             tail_mark_r;
   logic   [         COUNT_W-1:0]             count_r;
   logic   [         COUNT_W-1:0]             count_nxt;
   logic                                      pop;
@@ -72,7 +78,6 @@ module etq_close_buffer
         rank[k] = rank[k] + RANK_W'(close_valid[j]);
       end
       close_last[k] = close_valid[k] && ((close_valid >> (k + 1)) == '0);
-      target[k] = advance(tail_r, rank[k]);
     end
     arrivals = rank[SAMPLES_PER_WORD-1] + RANK_W'(close_valid[SAMPLES_PER_WORD-1]);
   end
@@ -90,7 +95,9 @@ module etq_close_buffer
     end
   end
 
-  // Write each close into the cell its rank gives
+  // Write each close into the cell its rank places after the tail. The tail is also kept as a
+  // one-hot mark, so that a cell finds its close without adding or comparing pointers, which
+  // missed the clock.
   for (genvar c = 0; c < DEPTH; c++) begin : g_cell
     logic   [SAMPLES_PER_WORD-1:0] select;
     entry_t                        chosen;
@@ -98,7 +105,11 @@ module etq_close_buffer
     always_comb begin
       chosen = '0;
       for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-        select[k] = close_valid[k] && target[k] == PTR_W'(c);
+        select[k] = 1'b0;
+        for (int r = 0; r < SAMPLES_PER_WORD; r++) begin
+          if (rank[k] == RANK_W'(r)) select[k] = tail_mark_r[(c-r+DEPTH)%DEPTH];
+        end
+        select[k] = select[k] && close_valid[k];
         chosen = chosen | ({$bits(entry_t) {select[k]}} & incoming[k]);
       end
     end
@@ -116,11 +127,13 @@ module etq_close_buffer
     if (!i_rst_n) begin
       head_r      <= '0;
       tail_r      <= '0;
+      tail_mark_r <= DEPTH'(1);
       count_r     <= '0;
       out_valid_r <= 1'b0;
     end else begin
       head_r      <= advance(head_r, RANK_W'(pop));
       tail_r      <= advance(tail_r, arrivals);
+      tail_mark_r <= rotate(tail_mark_r, arrivals);
       count_r     <= count_nxt;
       out_valid_r <= pop;
     end
@@ -156,6 +169,10 @@ module etq_close_buffer
   // Empty when a run starts
   a_empty_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> count_r == '0);
+
+  // The mark follows the tail
+  a_tail_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_mark_r == DEPTH'(1) << tail_r);
 
   // Pointers agree with the count
   a_pointers_agree :
