@@ -98,11 +98,13 @@ in the stop cycle for a word after the stop word discards it.
 Readout pipeline
 ----------------
 
-Each tone of a line has its own NCO, mixer, boxcar and result paths. The ADC
-word is registered twice per tone, once for the cosine products and once for
-the sine products, so that each sample bit drives only half of the tone's
-multipliers. A word offered in the pre-roll (``i_preroll``) is taken as zeros
-and is never counted as a gap.
+Each tone of a line has its own NCO, mixer, boxcar and result paths. The mixer
+registers the ADC word itself, recoded into radix-4 digits from -2 to 2, in two
+copies: one for the cosine products and one, with every digit negated, for the
+sine products. Its first stage then only selects multiples of the carrier and
+reduces them to a sum and a carry, and its second stage adds those two. A word
+offered in the pre-roll (``i_preroll``) is taken as zeros and is never counted
+as a gap.
 
 .. list-table::
    :header-rows: 1
@@ -110,10 +112,10 @@ and is never counted as a gap.
    * - Cycle
      - Stage
    * - ``W``
-     - ADC word ``W`` at the port, registered
+     - ADC word ``W`` at the port, recoded and registered in the mixer
    * - ``W + 1``
      - Readout NCO output for word ``W`` (``READOUT_NCO_ADVANCE = -1``),
-       mixer input
+       products as sums and carries
    * - ``W + 3``
      - Products of word ``W`` leave the mixer (``PRODUCT_LATENCY``)
    * - ``W + 8``
