@@ -38,7 +38,8 @@ module etq_tone_results
 
   // Fixed path
   logic        [SAMPLES_PER_WORD-1:0] close_valid;
-  logic        [SAMPLES_PER_WORD-1:0] last_select;
+  logic        [SAMPLES_PER_WORD-1:0] any_valid;
+  etq_result_t [SAMPLES_PER_WORD-1:0] candidate;
   etq_result_t                        last_close;
   etq_result_t                        fixed;
 
@@ -62,16 +63,21 @@ module etq_tone_results
   etq_result_t                        record_nxt;
   etq_result_t                        record_r;
 
-  // Pick the word's last close
+  // Pick the word's last close by a tree of two-way choices, each taking the upper side when
+  // any of its closes is valid. A one-hot select over all eight missed the clock.
   always_comb begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_valid[k] = i_close[k].valid;
     end
-    last_close = '0;
-    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      last_select[k] = close_valid[k] && ((close_valid >> (k + 1)) == '0);
-      last_close = last_close | ({$bits(etq_result_t) {last_select[k]}} & i_close[k]);
+    candidate = i_close;
+    any_valid = close_valid;
+    for (int span = 1; span < SAMPLES_PER_WORD; span = span * 2) begin
+      for (int g = 0; g < SAMPLES_PER_WORD / (2 * span); g++) begin
+        candidate[g] = any_valid[2*g+1] ? candidate[2*g+1] : candidate[2*g];
+        any_valid[g] = any_valid[2*g+1] || any_valid[2*g];
+      end
     end
+    last_close = candidate[0];
   end
 
   etq_discriminator u_fixed (
