@@ -45,41 +45,50 @@ module etq_close_buffer
     return sum[PTR_W-1:0];
   endfunction
 
-  // Turn a one-hot mark by a number of cells
-  function automatic logic [DEPTH-1:0] rotate(input logic [DEPTH-1:0] mark,
-                                              input logic [RANK_W-1:0] step);
-    return (mark << step) | (mark >> (DEPTH - int'(step)));
+  // Turn a one-hot mark on by one cell
+  function automatic logic [DEPTH-1:0] step_mark(input logic [DEPTH-1:0] mark);
+    return {mark[DEPTH-2:0], mark[DEPTH-1]};
   endfunction
 
-  entry_t [           DEPTH-1:0]             cell_r;
-  entry_t [        2**PTR_W-1:0]             cell_all;
-  entry_t [SAMPLES_PER_WORD-1:0]             incoming;
-  logic   [SAMPLES_PER_WORD-1:0]             close_valid;
-  logic   [SAMPLES_PER_WORD-1:0]             close_last;
-  logic   [SAMPLES_PER_WORD-1:0][RANK_W-1:0] rank;
-  logic   [          RANK_W-1:0]             arrivals;
-  logic   [           PTR_W-1:0]             head_r;
-  logic   [           PTR_W-1:0]             tail_r;
-  logic   [           DEPTH-1:0]             tail_mark_r;
-  logic   [         COUNT_W-1:0]             count_r;
-  logic   [         COUNT_W-1:0]             count_nxt;
-  logic                                      pop;
-  entry_t                                    out_r;
-  logic                                      out_valid_r;
+  entry_t [           DEPTH-1:0]            cell_r;
+  entry_t [        2**PTR_W-1:0]            cell_all;
+  entry_t [SAMPLES_PER_WORD-1:0]            incoming;
+  logic   [SAMPLES_PER_WORD-1:0]            close_valid;
+  logic   [SAMPLES_PER_WORD-1:0]            close_last;
+  logic   [SAMPLES_PER_WORD-1:0][DEPTH-1:0] place;
+  logic   [           DEPTH-1:0]            tail_mark_nxt;
+  logic   [           DEPTH-1:0]            mark;
+  logic   [          RANK_W-1:0]            arrivals;
+  logic   [           PTR_W-1:0]            head_r;
+  logic   [           PTR_W-1:0]            tail_r;
+  logic   [           DEPTH-1:0]            tail_mark_r;
+  logic   [         COUNT_W-1:0]            count_r;
+  logic   [         COUNT_W-1:0]            count_nxt;
+  logic                                     pop;
+  entry_t                                   out_r;
+  logic                                     out_valid_r;
 
-  // Rank the closes of the word and mark the last one
+  // Place each close in the cell after the ones below it, and mark the last one. The places
+  // are one-hot marks stepped on by each valid close below, so that no cell waits for a count
+  // of the closes, which missed the clock.
   always_comb begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_valid[k] = i_close[k].valid;
     end
+    arrivals = '0;
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      rank[k] = '0;
+      mark = tail_mark_r;
       for (int j = 0; j < k; j++) begin
-        rank[k] = rank[k] + RANK_W'(close_valid[j]);
+        if (close_valid[j]) mark = step_mark(mark);
       end
+      place[k] = mark;
+      arrivals = arrivals + RANK_W'(close_valid[k]);
+    end
+    tail_mark_nxt = close_valid[SAMPLES_PER_WORD-1] ? step_mark(place[SAMPLES_PER_WORD-1]) :
+        place[SAMPLES_PER_WORD-1];
+    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_last[k] = close_valid[k] && ((close_valid >> (k + 1)) == '0);
     end
-    arrivals = rank[SAMPLES_PER_WORD-1] + RANK_W'(close_valid[SAMPLES_PER_WORD-1]);
   end
 
   always_comb begin
@@ -95,9 +104,7 @@ module etq_close_buffer
     end
   end
 
-  // Write each close into the cell its rank places after the tail. The tail is also kept as a
-  // one-hot mark, so that a cell finds its close without adding or comparing pointers, which
-  // missed the clock.
+  // Write each close into its cell
   for (genvar c = 0; c < DEPTH; c++) begin : g_cell
     logic   [SAMPLES_PER_WORD-1:0] select;
     entry_t                        chosen;
@@ -105,11 +112,7 @@ module etq_close_buffer
     always_comb begin
       chosen = '0;
       for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-        select[k] = 1'b0;
-        for (int r = 0; r < SAMPLES_PER_WORD; r++) begin
-          if (rank[k] == RANK_W'(r)) select[k] = tail_mark_r[(c-r+DEPTH)%DEPTH];
-        end
-        select[k] = select[k] && close_valid[k];
+        select[k] = close_valid[k] && place[k][c];
         chosen = chosen | ({$bits(entry_t) {select[k]}} & incoming[k]);
       end
     end
@@ -133,7 +136,7 @@ module etq_close_buffer
     end else begin
       head_r      <= advance(head_r, RANK_W'(pop));
       tail_r      <= advance(tail_r, arrivals);
-      tail_mark_r <= rotate(tail_mark_r, arrivals);
+      tail_mark_r <= tail_mark_nxt;
       count_r     <= count_nxt;
       out_valid_r <= pop;
     end
