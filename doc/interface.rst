@@ -521,9 +521,15 @@ Registers
 ---------
 
 The AXI4-Lite port handles one write and one read at a time and answers each
-with a registered response. A write accepted in cycle ``A`` acts at the end of
-that cycle, and the next write is accepted in cycle ``A + 2`` at the earliest.
-WSTRB is ignored and every write writes the whole register. Unmapped
+with a registered response. A write is accepted in the cycle in which the later
+of its AW and W handshakes completes. A write accepted in cycle ``A`` acts at
+the end of that cycle and is answered in cycle ``A + 1``. A read whose AR
+handshake completes in cycle ``R`` is answered in cycle ``R + 2``. Envelope
+reads and the envelope writes that commit a group are answered later, but
+within the bounds given in "Envelope window". The port takes the next access of
+one direction in the cycle after the previous response is taken, so the next
+write is accepted in cycle ``A + 2`` at the earliest, and an access never waits
+on playback for longer than those bounds. WSTRB is ignored and every write writes the whole register. Unmapped
 addresses, including those of absent tones, channels and queues, and addresses
 that are not a multiple of 4 answer SLVERR, and their reads return zero. Writes
 to read-only registers are ignored and answered OKAY. Write-only registers read
@@ -765,10 +771,42 @@ Envelope window
 Envelope sample ``k`` of channel ``d`` is at 0x80000 + 0x4000*d + 4*k, with
 ``EI`` in bits 15:0 and ``EQ`` in bits 31:16. The RAM holds eight samples per
 word. Write the eight samples of an aligned group (``k = 8j`` to ``8j + 7``) in
-ascending order, with no other envelope write in between. The write of sample
-``8j + 7`` commits the group. A read returns the sample as held in the RAM.
-Envelope accesses wait for a free RAM cycle, so they take a few cycles longer
-than register accesses, and playback never waits for them.
+ascending order, with no other envelope write in between. The writes of samples
+``8j`` to ``8j + 6`` are staged and answered like any other register write.
+The write of sample ``8j + 7`` commits the group to the RAM. A read returns the
+sample as held in the RAM.
+
+Playback never waits for the RAM. A commit or a read therefore waits for a
+cycle in which playback leaves the RAM bank of its group free, for
+``ENV_WAIT = 32`` cycles at most. An access that finds no free cycle in that
+time is refused. It is answered with SLVERR and has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Placed in the RAM
+     - Refused
+   * - Commit write accepted in cycle ``A``
+     - OKAY in cycle ``A + 33`` at the latest, and the group is in the RAM
+     - SLVERR in cycle ``A + 33``. The RAM and the staged samples are
+       unchanged.
+   * - Read whose AR handshake completes in cycle ``R``
+     - OKAY in cycle ``R + 37`` at the latest, with the sample
+     - SLVERR in cycle ``R + 34``, with zero data
+
+Because a refused commit keeps the staged samples, you can repeat the write of
+sample ``8j + 7`` alone. A read and a commit can wait at the same time, and each
+keeps its own bound. Every access accepted while the block is idle or stopping
+is placed. While pulses start on consecutive words of a channel, playback can
+hold a bank for as long as the starts go on, and accesses to that bank are
+refused, so load envelopes between runs or between pulses.
+
+A pulse whose first word is in cycle ``A + 44`` or later uses the group that a
+commit accepted in cycle ``A`` and answered OKAY has written. A pulse that
+reads the group earlier gets the whole old or the whole new group. A read whose
+AR handshake completes in or after the cycle in which the commit is answered
+returns the new group.
 
 STOP, START and the drain
 -------------------------
@@ -844,8 +882,10 @@ Where requests meet
    * - Settings commit and a result
      - The result is judged by the whole old or the whole new set.
    * - Envelope access and playback on one bank
-     - Playback goes first and the access waits for a free cycle. A pulse
-       that reads a group being rewritten gets the old or the new group.
+     - Playback goes first and the access waits for a free cycle. After
+       ``ENV_WAIT`` cycles without one it is refused with SLVERR and has no
+       effect. A pulse that reads a group being rewritten gets the old or the
+       new group.
    * - Waveform table write and a start using it
      - See "Pulse player" for the cycles in which the old or the new entry is
        used.

@@ -210,17 +210,17 @@ module etq_regs
   logic                                                                   write;
   logic          [     AXI_ADDR_W-1:0]                                    write_addr;
   logic          [     AXI_DATA_W-1:0]                                    write_data;
-  logic                                                                   write_block;
   logic                                                                   write_error;
   logic                                                                   write_defer;
   logic                                                                   write_done;
+  logic                                                                   write_refused;
   logic                                                                   read_start;
   logic                                                                   read_select;
-  logic                                                                   read_wait;
   logic          [     AXI_DATA_W-1:0]                                    read_data;
   logic                                                                   read_error;
   logic                                                                   read_defer;
   logic                                                                   read_done;
+  logic                                                                   read_refused;
 
   // Decoded write
   access_t                                                                write_access;
@@ -274,9 +274,7 @@ module etq_regs
 
   // Envelope access
   logic                                                                   env_write;
-  logic                                                                   env_read_request;
   logic                                                                   env_read;
-  logic                                                                   env_busy;
   logic          [     AXI_DATA_W-1:0]                                    env_data;
 
   // Read data
@@ -314,17 +312,17 @@ module etq_regs
       .o_write         (write),
       .o_write_addr    (write_addr),
       .o_write_data    (write_data),
-      .i_write_block   (write_block),
       .i_write_error   (write_error),
       .i_write_defer   (write_defer),
       .i_write_done    (write_done),
+      .i_write_refused (write_refused),
       .o_read          (read_start),
       .o_read_select   (read_select),
-      .o_read_wait     (read_wait),
       .i_read_data     (read_data),
       .i_read_error    (read_error),
       .i_read_defer    (read_defer),
-      .i_read_done     (read_done)
+      .i_read_done     (read_done),
+      .i_read_refused  (read_refused)
   );
 
   // Decode the write
@@ -529,11 +527,9 @@ module etq_regs
   assign o_push_queue = push_queue_r;
   assign o_push_instr = push_instr_r;
 
-  // Arbitrate envelope accesses, reads first
-  assign env_read_request = read_access_r.env && (read_select || read_wait);
-  assign env_read = env_read_request && !env_busy;
+  // Pass envelope accesses on as they are accepted
+  assign env_read = read_select && read_access_r.env;
   assign env_write = write && write_access.env;
-  assign write_block = write_access.env && (env_busy || env_read_request);
 
   etq_regs_env #(
       .N_DRIVE(N_DRIVE)
@@ -546,12 +542,13 @@ module etq_regs
       .i_write_data   (write_data),
       .o_write_defer  (write_defer),
       .o_write_done   (write_done),
+      .o_write_refused(write_refused),
       .i_read         (env_read),
       .i_read_channel (read_addr_r[ENV_TOP-1:ENV_LSB]),
       .i_read_sample  (read_addr_r[ENV_LSB-1:WORD_LSB]),
       .o_read_done    (read_done),
+      .o_read_refused (read_refused),
       .o_read_data    (env_data),
-      .o_busy         (env_busy),
       .o_env_req      (o_env_req),
       .i_env_req_ready(i_env_req_ready),
       .i_env_rsp_valid(i_env_rsp_valid),
@@ -655,8 +652,6 @@ module etq_regs
         read_access_r.env
       }
   ));
-  a_env_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(env_read && env_write));
   a_run_stop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_stop |=> !run_stop [* 2]);
 

@@ -25,18 +25,18 @@ module etq_regs_axi
     output logic                  o_write,
     output logic [AXI_ADDR_W-1:0] o_write_addr,
     output logic [AXI_DATA_W-1:0] o_write_data,
-    input  logic                  i_write_block,
     input  logic                  i_write_error,
     input  logic                  i_write_defer,
     input  logic                  i_write_done,
+    input  logic                  i_write_refused,
     // Read requests to the register bank
     output logic                  o_read,
     output logic                  o_read_select,
-    output logic                  o_read_wait,
     input  logic [AXI_DATA_W-1:0] i_read_data,
     input  logic                  i_read_error,
     input  logic                  i_read_defer,
-    input  logic                  i_read_done
+    input  logic                  i_read_done,
+    input  logic                  i_read_refused
 );
 
   localparam logic [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
@@ -55,7 +55,6 @@ module etq_regs_axi
   logic                  w_held_nxt;
   logic [AXI_ADDR_W-1:0] awaddr_r;
   logic [AXI_DATA_W-1:0] wdata_r;
-  logic                  write_present;
   logic                  write_wait_r;
   logic                  write_wait_nxt;
   logic                  bvalid_r;
@@ -85,9 +84,8 @@ module etq_regs_axi
   assign o_write_addr = aw_held_r ? awaddr_r : i_s_axil_awaddr;
   assign o_write_data = w_held_r ? wdata_r : i_s_axil_wdata;
 
-  // Issue the write once both halves are in, unless the bank holds it
-  assign write_present = (aw_held_r || aw_fire) && (w_held_r || w_fire);
-  assign o_write = write_present && !i_write_block;
+  // Issue the write once both halves are in
+  assign o_write = (aw_held_r || aw_fire) && (w_held_r || w_fire);
 
   always_comb begin
     aw_held_nxt = (aw_held_r || aw_fire) && !o_write;
@@ -124,6 +122,7 @@ module etq_regs_axi
       write_wait_r <= write_wait_nxt;
       bvalid_r <= bvalid_nxt;
       if (o_write) bresp_r <= i_write_error ? RESP_SLVERR : RESP_OKAY;
+      else if (write_wait_r && i_write_done) bresp_r <= i_write_refused ? RESP_SLVERR : RESP_OKAY;
     end
   end
 
@@ -162,13 +161,13 @@ module etq_regs_axi
         rresp_r <= i_read_error ? RESP_SLVERR : RESP_OKAY;
         rdata_r <= i_read_error ? '0 : i_read_data;
       end else if (read_wait_r && i_read_done) begin
-        rdata_r <= i_read_data;
+        rresp_r <= i_read_refused ? RESP_SLVERR : RESP_OKAY;
+        rdata_r <= i_read_refused ? '0 : i_read_data;
       end
     end
   end
 
   assign o_read_select = read_select_r;
-  assign o_read_wait = read_wait_r;
 
   assign o_s_axil_awready = awready_r;
   assign o_s_axil_wready = wready_r;

@@ -16,12 +16,13 @@ module etq_regs_env
     input  logic         [   AXI_DATA_W-1:0]                 i_write_data,
     output logic                                             o_write_defer,
     output logic                                             o_write_done,
+    output logic                                             o_write_refused,
     input  logic                                             i_read,
     input  logic         [CHANNEL_IDX_W-1:0]                 i_read_channel,
     input  logic         [ SAMPLE_IDX_W-1:0]                 i_read_sample,
     output logic                                             o_read_done,
+    output logic                                             o_read_refused,
     output logic         [   AXI_DATA_W-1:0]                 o_read_data,
-    output logic                                             o_busy,
     // Player ports
     output etq_env_req_t [      N_DRIVE-1:0]                 o_env_req,
     input  logic         [      N_DRIVE-1:0]                 i_env_req_ready,
@@ -31,43 +32,139 @@ module etq_regs_env
 
   localparam int STAGED = SAMPLES_PER_WORD - 1;
 
-  typedef enum logic [1:0] {
-    ENV_IDLE,
-    ENV_WRITE,
-    ENV_READ,
-    ENV_WAIT
-  } env_state_e;
+  // Cycles that an access is offered to its player before it is refused
+  localparam int ENV_WAIT = 32;
+  localparam int AGE_W = $clog2(ENV_WAIT);
+  localparam logic [AGE_W-1:0] AGE_LAST = AGE_W'(ENV_WAIT - 1);
 
-  env_state_e                                     state_r;
-  env_state_e                                     state_nxt;
-  logic       [      N_DRIVE-1:0]                 valid_r;
-  logic       [      N_DRIVE-1:0]                 valid_nxt;
-  logic                                           write_r;
-  logic       [   ENV_ADDR_W-1:0]                 addr_r;
-  logic       [   ENV_WORD_W-1:0]                 wdata_r;
-  logic       [CHANNEL_IDX_W-1:0]                 channel_r;
-  logic       [     OFFSET_W-1:0]                 lane_r;
-  logic       [       STAGED-1:0][AXI_DATA_W-1:0] stage_r;
-  logic       [     OFFSET_W-1:0]                 write_lane;
-  logic                                           commit;
-  logic                                           accepted;
-  logic                                           answered;
-  logic       [   ENV_WORD_W-1:0]                 rdata;
-  logic       [    MAX_DRIVE-1:0]                 rsp_valid_all;
-  logic       [    MAX_DRIVE-1:0][ENV_WORD_W-1:0] rsp_rdata_all;
+  // Cycles from a placed read to the player's answer
+  localparam int RSP_LATENCY = 3;
+
+  typedef logic [AGE_W-1:0] age_t;
+
+  // Write slot
+  logic                                     write_valid_r;
+  age_t                                     write_age_r;
+  logic [   ENV_ADDR_W-1:0]                 write_addr_r;
+  logic [CHANNEL_IDX_W-1:0]                 write_channel_r;
+  logic [   ENV_WORD_W-1:0]                 write_data_r;
+  logic [       STAGED-1:0][AXI_DATA_W-1:0] stage_r;
+  logic [     OFFSET_W-1:0]                 write_lane;
+  logic                                     commit;
+
+  // Read slot and its answer
+  logic                                     read_valid_r;
+  age_t                                     read_age_r;
+  logic [   ENV_ADDR_W-1:0]                 read_addr_r;
+  logic [CHANNEL_IDX_W-1:0]                 read_channel_r;
+  logic [     OFFSET_W-1:0]                 read_lane_r;
+  logic                                     read_answer_r;
+  logic [    MAX_DRIVE-1:0]                 rsp_valid_all;
+  logic [    MAX_DRIVE-1:0][ENV_WORD_W-1:0] rsp_rdata_all;
+  logic [   ENV_WORD_W-1:0]                 rdata;
+
+  // Offer to the players
+  logic                                     offer_read;
+  logic                                     offer_write;
+  logic [CHANNEL_IDX_W-1:0]                 offer_channel;
+  logic [      N_DRIVE-1:0]                 offer_valid;
+  logic [    MAX_DRIVE-1:0]                 ready_all;
+  logic                                     offer_ready;
+  logic                                     read_placed;
+  logic                                     write_placed;
+  logic                                     read_expired;
+  logic                                     write_expired;
 
   assign write_lane = i_write_sample[OFFSET_W-1:0];
   assign commit = i_write && write_lane == OFFSET_W'(STAGED);
 
-  // Stage the first seven samples of a group
+  // Stage the first seven samples of a group. A refused commit leaves them in place so that
+  // the commit write alone can be repeated.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stage_r <= '0;
     else if (i_write && !commit) stage_r[write_lane] <= i_write_data;
   end
 
-  // Select the answering channel
-  assign accepted = |(valid_r & i_env_req_ready);
+  // Offer the read first, and the write while no read waits
+  assign offer_read = read_valid_r;
+  assign offer_write = write_valid_r && !read_valid_r;
+  assign offer_channel = offer_read ? read_channel_r : write_channel_r;
+  assign offer_valid = (offer_read || offer_write) ? N_DRIVE'(1) << offer_channel : '0;
 
+  always_comb begin
+    ready_all = '0;
+    ready_all[N_DRIVE-1:0] = i_env_req_ready;
+  end
+
+  assign offer_ready   = ready_all[offer_channel];
+  assign read_placed   = offer_read && offer_ready;
+  assign write_placed  = offer_write && offer_ready;
+
+  // Refuse a slot in its last cycle if its player did not take it
+  assign read_expired  = read_valid_r && !read_placed && read_age_r == AGE_LAST;
+  assign write_expired = write_valid_r && !write_placed && write_age_r == AGE_LAST;
+
+  always_comb begin
+    for (int d = 0; d < N_DRIVE; d++) begin
+      o_env_req[d].valid = offer_valid[d];
+      o_env_req[d].write = offer_write;
+      o_env_req[d].addr  = offer_read ? read_addr_r : write_addr_r;
+      o_env_req[d].wdata = write_data_r;
+    end
+  end
+
+  // Hold a committed group until it is placed or refused
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+      write_age_r   <= '0;
+    end else if (commit) begin
+      write_valid_r <= 1'b1;
+      write_age_r   <= '0;
+    end else if (write_placed || write_expired) begin
+      write_valid_r <= 1'b0;
+    end else if (write_valid_r) begin
+      write_age_r <= write_age_r + AGE_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (commit) begin
+      write_addr_r    <= i_write_sample[SAMPLE_IDX_W-1:OFFSET_W];
+      write_channel_r <= i_write_channel;
+      write_data_r    <= {i_write_data, stage_r};
+    end
+  end
+
+  // Hold a read until it is placed or refused, then wait for its word
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r  <= 1'b0;
+      read_age_r    <= '0;
+      read_answer_r <= 1'b0;
+    end else begin
+      if (i_read) begin
+        read_valid_r <= 1'b1;
+        read_age_r   <= '0;
+      end else if (read_placed || read_expired) begin
+        read_valid_r <= 1'b0;
+      end else if (read_valid_r) begin
+        read_age_r <= read_age_r + AGE_W'(1);
+      end
+      if (read_placed) read_answer_r <= 1'b1;
+      else if (o_read_done) read_answer_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_addr_r    <= i_read_sample[SAMPLE_IDX_W-1:OFFSET_W];
+      read_channel_r <= i_read_channel;
+      read_lane_r    <= i_read_sample[OFFSET_W-1:0];
+    end
+  end
+
+  // Take the answering channel's word
   always_comb begin
     rsp_valid_all = '0;
     rsp_valid_all[N_DRIVE-1:0] = i_env_rsp_valid;
@@ -75,100 +172,40 @@ module etq_regs_env
     rsp_rdata_all[N_DRIVE-1:0] = i_env_rsp_rdata;
   end
 
-  assign answered = rsp_valid_all[channel_r];
-  assign rdata = rsp_rdata_all[channel_r];
-
-  // Run one request at a time
-  always_comb begin
-    state_nxt = state_r;
-    valid_nxt = valid_r;
-    o_write_done = 1'b0;
-    o_read_done = 1'b0;
-    case (state_r)
-      ENV_IDLE: begin
-        if (commit) begin
-          state_nxt = ENV_WRITE;
-          valid_nxt = N_DRIVE'(1) << i_write_channel;
-        end else if (i_read) begin
-          state_nxt = ENV_READ;
-          valid_nxt = N_DRIVE'(1) << i_read_channel;
-        end
-      end
-      ENV_WRITE: begin
-        if (accepted) begin
-          state_nxt = ENV_IDLE;
-          valid_nxt = '0;
-          o_write_done = 1'b1;
-        end
-      end
-      ENV_READ: begin
-        if (accepted) begin
-          state_nxt = ENV_WAIT;
-          valid_nxt = '0;
-        end
-      end
-      ENV_WAIT: begin
-        if (answered) begin
-          state_nxt   = ENV_IDLE;
-          o_read_done = 1'b1;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= ENV_IDLE;
-      valid_r <= '0;
-      write_r <= 1'b0;
-      addr_r <= '0;
-      wdata_r <= '0;
-      channel_r <= '0;
-      lane_r <= '0;
-    end else begin
-      state_r <= state_nxt;
-      valid_r <= valid_nxt;
-      if (state_r == ENV_IDLE && commit) begin
-        write_r <= 1'b1;
-        addr_r <= i_write_sample[SAMPLE_IDX_W-1:OFFSET_W];
-        wdata_r <= {i_write_data, stage_r};
-        channel_r <= i_write_channel;
-      end else if (state_r == ENV_IDLE && i_read) begin
-        write_r <= 1'b0;
-        addr_r <= i_read_sample[SAMPLE_IDX_W-1:OFFSET_W];
-        channel_r <= i_read_channel;
-        lane_r <= i_read_sample[OFFSET_W-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int d = 0; d < N_DRIVE; d++) begin
-      o_env_req[d].valid = valid_r[d];
-      o_env_req[d].write = write_r;
-      o_env_req[d].addr  = addr_r;
-      o_env_req[d].wdata = wdata_r;
-    end
-  end
+  assign rdata = rsp_rdata_all[read_channel_r];
 
   assign o_write_defer = commit;
-  assign o_read_data = rdata[lane_r*AXI_DATA_W+:AXI_DATA_W];
-  assign o_busy = state_r != ENV_IDLE;
+  assign o_write_done = write_placed || write_expired;
+  assign o_write_refused = write_expired;
+  assign o_read_done = (read_answer_r && rsp_valid_all[read_channel_r]) || read_expired;
+  assign o_read_refused = read_expired;
+  assign o_read_data = read_expired ? '0 : rdata[read_lane_r*AXI_DATA_W+:AXI_DATA_W];
 
-  // Requests hold until the player takes them
-  logic waiting;
+  // Checks
+  logic [MAX_DRIVE-1:0] rsp_other;
 
-  assign waiting = valid_r != '0 && !accepted;
+  always_comb begin
+    rsp_other = rsp_valid_all;
+    rsp_other[read_channel_r] = 1'b0;
+  end
 
-  a_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting |=> $stable(o_env_req));
-  a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(valid_r));
-  a_request_state :
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !write_valid_r);
+  a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (valid_r != '0) == (state_r inside {ENV_WRITE, ENV_READ}));
-  a_no_access_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !i_write && !i_read);
+      i_read |-> !read_valid_r && !read_answer_r);
+  a_one_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({offer_read, offer_write}));
+  a_ready_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_env_req_ready & ~offer_valid) == '0);
+  a_write_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> ##[1:ENV_WAIT] o_write_done);
+  a_read_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read |-> ##[1:ENV_WAIT+RSP_LATENCY] o_read_done);
+  a_answer_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_answer_r |-> !read_valid_r);
+  a_no_stray_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_other == '0);
 
 endmodule
