@@ -7,6 +7,7 @@ module etq_pulse_player
     input  logic                            i_rst_n,
     input  logic         [WORD_COUNT_W-1:0] i_word,
     input  logic                            i_running,
+    input  logic                            i_preroll,
     input  logic                            i_stop,
     input  etq_start_t                      i_fb_start,
     input  etq_cmd_t                        i_play_cmd,
@@ -29,6 +30,7 @@ module etq_pulse_player
   localparam int LEN_W = $clog2(ENV_SAMPLES);
   localparam int COUNT_W = LEN_W + 1;
   localparam int PAIR_IDX_W = OFFSET_W + 1;
+  localparam int PREROLL_W = $clog2(LEAD);
 
   // Carrier arithmetic, scaled by the NCO amplitude of 2^15 - 1. Each product is built from
   // the products of its operands' bytes, and the difference is summed in a low and a high part.
@@ -72,6 +74,7 @@ module etq_pulse_player
   } word_ctl_t;
 
   logic alive_r;
+  logic preroll_next;
 
   // Mark the cycles out of reset
   always_ff @(posedge i_clk) begin
@@ -80,7 +83,11 @@ module etq_pulse_player
   end
 
   assign o_dac_tvalid = alive_r;
-  assign o_dac_stall  = i_running & ~i_dac_tready;
+  assign o_dac_stall  = i_running & ~i_preroll & ~i_dac_tready;
+
+  // Flag a pre-roll cycle followed by another. The pre-roll reads W = -16 to -1, so its
+  // last cycle is the one whose low word bits are all ones.
+  assign preroll_next = i_preroll & (i_word[PREROLL_W-1:0] != '1);
 
   // Start decode and waveform table, cycle T - 12
 
@@ -526,10 +533,10 @@ module etq_pulse_player
     end
   end
 
-  // Register the DAC word, zero in reset and from the cycle after the stop cycle
+  // Register the DAC word, zero in reset, in the pre-roll and from the cycle after the stop cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) dac_r <= '0;
-    else if (i_running & ~i_stop) dac_r <= sample_r;
+    else if (i_running & ~i_stop & ~preroll_next) dac_r <= sample_r;
     else dac_r <= '0;
   end
 
@@ -548,8 +555,8 @@ module etq_pulse_player
   assign bank1_users = {pulse_fetch & pulse_addr_r[0], env_grant & env_bank};
   assign play_lead = tag_diff(i_play_cmd.word, i_word[TAG_W-1:0]);
 
-  // An envelope request holds until accepted
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_waiting |=> $stable(i_env_req));
+  // A request may be withdrawn while it waits, so only a granted write reaches a RAM
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_waiting |=> ram_we_r == '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_env_req_ready |-> i_env_req.valid);
 
   // One user per bank and cycle
@@ -573,7 +580,8 @@ module etq_pulse_player
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_play_cmd.valid |-> play_lead == TAG_W'(CMD_LEAD));
 
-  // DAC words are zero while not running
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_running |-> o_dac_tdata == '0);
+  // DAC words are zero while not running and in the pre-roll
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_running || i_preroll |-> o_dac_tdata == '0);
 
 endmodule

@@ -69,6 +69,7 @@ module etq_top
   logic                                                 stopping;
   logic                                                 idle;
   logic                                                 start_held;
+  logic                                                 preroll;
 
   // Queues
   logic                                                 push_valid;
@@ -169,6 +170,9 @@ module etq_top
       .o_irq             (irq)
   );
 
+  // Pre-roll, held low until the timebase drives it
+  assign preroll = 1'b0;
+
   etq_timebase u_timebase (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -263,6 +267,7 @@ module etq_top
         .i_rst_n        (i_rst_n),
         .i_word         (word),
         .i_running      (running),
+        .i_preroll      (preroll),
         .i_stop         (run_stop),
         .i_fb_start     (fb_start[ch]),
         .i_play_cmd     (play_cmd[ch]),
