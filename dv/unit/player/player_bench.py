@@ -10,6 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, select
 from model import dsp
 from player_ref import (
     CMD_LEAD,
+    ENV_WAIT,
     ENV_WORDS,
     SAMPLES_PER_WORD,
     PlayerReference,
@@ -75,6 +76,8 @@ class PlayerBench:
         self.envelope = None
         self.read_latencies = []
         self.access_waits = []
+        self.placed = Counter()
+        self.withdrawn = Counter()
         dut.i_rst_n.value = 0
         self._idle_inputs()
         dut.i_wave_table.value = 0
@@ -86,6 +89,7 @@ class PlayerBench:
         dut = self.dut
         dut.i_word.value = 0
         dut.i_running.value = 0
+        dut.i_preroll.value = 0
         dut.i_stop.value = 0
         dut.i_fb_start.value = 0
         dut.i_play_cmd.value = 0
@@ -147,15 +151,16 @@ class PlayerBench:
         self.collisions = []
         self.stalls = []
         self.responses = []
-        self.stray_ready = 0
+        self.stray_ready = []
         requests = sorted(plan.requests, key=lambda r: r.not_before)
         pending = 0
         waves = None
-        for cycle, (word, running, stop, _) in enumerate(plan.cycles):
+        for cycle, (word, running, stop, _, preroll) in enumerate(plan.cycles):
             # Drive the timebase and the starts and commands for this cycle
             await RisingEdge(dut.i_clk)
             dut.i_word.value = word
             dut.i_running.value = int(running)
+            dut.i_preroll.value = int(preroll)
             dut.i_stop.value = int(stop)
             junk = plan.rng.getrandbits(CMD_W - 1) if plan.junk else 0
             if cycle in plan.feedback:
@@ -178,7 +183,8 @@ class PlayerBench:
                 waves = table
             dut.i_dac_tready.value = int(cycle not in plan.tready_low)
 
-            # Offer the oldest envelope request that is due
+            # Offer the oldest envelope request that is due, for ENV_WAIT cycles at most, as the
+            # register file does
             request = None
             if pending < len(requests) and requests[pending].not_before <= cycle:
                 request = requests[pending]
@@ -199,8 +205,11 @@ class PlayerBench:
             if request is not None and ready:
                 request.accepted = cycle
                 pending += 1
+            elif request is not None and cycle - request.presented == ENV_WAIT - 1:
+                request.withdrawn = cycle
+                pending += 1
             elif ready:
-                self.stray_ready += 1
+                self.stray_ready.append(cycle)
             if read_unsigned(dut.o_env_rsp_valid, "o_env_rsp_valid", cycle):
                 rdata = read_unsigned(dut.o_env_rsp_rdata, "o_env_rsp_rdata", cycle)
                 self.responses.append((cycle, rdata))
@@ -287,7 +296,8 @@ class PlayerBench:
         return []
 
     def _check_stalls(self, plan):
-        low = sorted(c for c in plan.tready_low if plan.cycles[c][1])
+        # Stalls count in running cycles outside the pre-roll
+        low = sorted(c for c in plan.tready_low if plan.cycles[c][1] and not plan.cycles[c][4])
         if not low and not self.stalls:
             return []
         if len(low) != len(self.stalls):
@@ -308,16 +318,27 @@ class PlayerBench:
         memory = [tuple(self.envelope[8 * a : 8 * a + 8]) for a in range(ENV_WORDS)]
         reads = []
         waits = []
-        for request in sorted(plan.requests, key=lambda r: (r.accepted is None, r.accepted)):
+        placed = Counter()
+        withdrawn = Counter()
+        done = [r for r in plan.requests if r.accepted is not None or r.withdrawn is not None]
+        for request in sorted(done, key=lambda r: r.accepted if r.accepted is not None else r.withdrawn):
+            what = "write" if request.write else "read"
+            bank = request.addr & 1
             if request.accepted is None:
-                what = "write" if request.write else "read"
-                problems.append(f"envelope {what} of word {request.addr} never accepted")
+                # A withdrawn request must leave the RAM and the read port untouched
+                withdrawn[(what, bank)] += 1
                 continue
+            placed[(what, bank)] += 1
             waits.append(request.accepted - request.presented)
+            if request.accepted - request.presented >= ENV_WAIT:
+                problems.append(f"envelope {what} of word {request.addr} accepted after it was withdrawn")
             if request.write:
                 memory[request.addr] = request.data
             else:
                 reads.append((request, memory[request.addr]))
+        missing = [r for r in plan.requests if r not in done]
+        if missing:
+            problems.append(f"{len(missing)} envelope accesses never offered, first word {missing[0].addr}")
         if len(self.responses) != len(reads):
             problems.append(f"{len(self.responses)} read responses for {len(reads)} accepted reads")
         latencies = Counter()
@@ -329,19 +350,22 @@ class PlayerBench:
                 problems.append(f"read of word {request.addr}: {request.rdata} expected {expected}")
         if len(latencies) > 1:
             problems.append(f"read latency not fixed: {sorted(latencies.items())}")
-        slow = [w for w in waits if plan.access_limit is not None and w > plan.access_limit]
-        if slow:
-            problems.append(
-                f"{len(slow)} accesses waited more than {plan.access_limit} cycles, longest {max(slow)}"
-            )
+        if plan.all_placed and sum(withdrawn.values()):
+            problems.append(f"{sum(withdrawn.values())} accesses withdrawn after {ENV_WAIT} cycles, none expected")
+        if self.stray_ready:
+            problems.append(f"o_env_req_ready high without a request in {len(self.stray_ready)} cycles,"
+                            f" first {self.stray_ready[0]}")
         self.read_latencies = sorted(latencies)
         self.access_waits = waits
-        if self.stray_ready:
-            print(f"{self.name}: o_env_req_ready was high in {self.stray_ready} cycles without a request")
+        self.placed = placed
+        self.withdrawn = withdrawn
         print(
-            f"{self.name}: {len(waits)} envelope accesses, waits {min(waits, default=0)} to "
+            f"{self.name}: {len(waits)} envelope accesses placed, waits {min(waits, default=0)} to "
             f"{max(waits, default=0)} cycles, {len(reads)} reads with latency {sorted(latencies)}"
         )
+        for (what, bank) in sorted(set(placed) | set(withdrawn)):
+            print(f"{self.name}: bank {bank} {what}s: {placed[(what, bank)]} placed,"
+                  f" {withdrawn[(what, bank)]} withdrawn after {ENV_WAIT} cycles")
         return problems
 
 

@@ -16,6 +16,9 @@ WAVES = 16
 ENV_SAMPLES = 4096
 ENV_WORDS = ENV_SAMPLES // SAMPLES_PER_WORD
 START_UNIT = 16
+LEAD = 16
+# Cycles that the register file offers an envelope access before it withdraws it
+ENV_WAIT = 32
 # A write accepted this many cycles or more before a word's cycle is in that word's samples
 ENV_SETTLE = 17
 
@@ -63,6 +66,7 @@ class EnvRequest:
     not_before: int = 0
     presented: int | None = None
     accepted: int | None = None
+    withdrawn: int | None = None
     response: int | None = None
     rdata: tuple | None = None
 
@@ -75,16 +79,17 @@ class Run:
     index: int
     first_cycle: int
     stop_word: int
+    preroll: int = 0
     starts: list = field(default_factory=list)
     freq_cmds: dict = field(default_factory=dict)
     phase_cmds: dict = field(default_factory=dict)
 
     def cycle(self, word):
-        return self.first_cycle + word
+        return self.first_cycle + self.preroll + word
 
     def _arrival(self, word, lead, what):
         arrival = word - lead
-        assert 0 <= arrival < self.stop_word, f"{what} for word {word} arrives outside the run"
+        assert -self.preroll <= arrival < self.stop_word, f"{what} for word {word} arrives outside the run"
         return self.cycle(arrival)
 
     def play(self, word, offset, wave):
@@ -133,21 +138,24 @@ class Plan:
         self.requests = []
         self.tready_low = set()
         self.junk = False
-        # Longest wait of an envelope access that the plan accepts, None for no bound
-        self.access_limit = 64
+        # Whether every envelope access must be placed before it is withdrawn
+        self.all_placed = True
 
     def idle(self, count):
         for _ in range(count):
-            self.cycles.append((0, False, False, None))
+            self.cycles.append((0, False, False, None, False))
 
-    def run(self, words):
-        """Add a run of words running cycles, the last being the stop cycle, and its drain."""
+    def run(self, words, preroll=0):
+        """Add a run of words running cycles, the last being the stop cycle, and its drain.
+        With `preroll`, the run begins with that many pre-roll cycles on words -preroll to -1."""
         first = len(self.cycles)
         stop = words - 1
         index = len(self.runs)
+        for word in range(-preroll, 0):
+            self.cycles.append((word % (1 << 61), True, False, index, True))
         for word in range(words + STOP_DRAIN):
-            self.cycles.append((word, word <= stop, word == stop, index))
-        run = Run(self, index, first, stop)
+            self.cycles.append((word, word <= stop, word == stop, index, False))
+        run = Run(self, index, first, stop, preroll)
         self.runs.append(run)
         return run
 
@@ -234,7 +242,7 @@ class PlayerReference:
         eq = self.env_q[indices].astype(np.float64)
         alt_i = np.full(ei.shape, np.nan)
         alt_q = np.full(eq.shape, np.nan)
-        cycles = run.first_cycle + samples // SAMPLES_PER_WORD
+        cycles = run.cycle(0) + samples // SAMPLES_PER_WORD
         writes = sorted(
             (r for r in self.plan.requests if r.write and r.accepted is not None), key=lambda r: r.accepted
         )

@@ -8,7 +8,7 @@ import numpy as np
 
 from model import dsp
 from player_bench import random_envelope, run_plan, unpack_samples
-from player_ref import ENV_SAMPLES, PLAYER_LEAD, Plan, Wave, wave_table
+from player_ref import ENV_SAMPLES, ENV_WAIT, LEAD, PLAYER_LEAD, Plan, Wave, wave_table
 
 SFDR_TARGET_DBC = 84.0
 SFDR_SAMPLES = 8192
@@ -357,20 +357,25 @@ async def test_envelope_access(dut):
     assert bench.access_waits, "envelope_access: no accesses measured"
     print(
         f"envelope_access: {len(plan.requests)} accesses during back-to-back pulses, longest wait "
-        f"{max(bench.access_waits)} cycles (limit {plan.access_limit}), "
+        f"{max(bench.access_waits)} cycles (withdrawn after {ENV_WAIT}), "
         f"read latency {bench.read_latencies} cycles"
     )
 
 
 @cocotb.test()
 async def test_envelope_access_every_word(dut):
-    """Envelope accesses while a pulse starts on every word, waits measured only."""
+    """Envelope accesses while a pulse starts on every word: each is placed within ENV_WAIT
+    cycles with its effect, or withdrawn then with none."""
     plan, envelope = access_plan("access_every_word", 315, every_word=True)
-    # The specification gives accesses no bound while playback holds both banks
-    plan.access_limit = None
+    plan.all_placed = False
     bench, _ = await run_plan(dut, plan, envelope)
+    withdrawn = sum(bench.withdrawn.values())
+    placed = sum(bench.placed.values())
+    assert withdrawn, "access_every_word: no access was withdrawn, so the stimulus misses its purpose"
+    assert placed + withdrawn == len(plan.requests)
     print(
-        f"access_every_word: {len(plan.requests)} accesses, longest wait {max(bench.access_waits)} cycles, "
+        f"access_every_word: {len(plan.requests)} accesses, {placed} placed after at most "
+        f"{max(bench.access_waits, default=0)} cycles, {withdrawn} withdrawn after {ENV_WAIT}, "
         f"read latency {bench.read_latencies} cycles"
     )
 
@@ -442,6 +447,34 @@ async def test_dac_stall(dut):
     plan.tready_low.add(run.cycle(run.stop_word))
     plan.tready_low.add(run.cycle(run.stop_word + 1))
     await run_plan(dut, plan, envelope)
+
+
+@cocotb.test()
+async def test_preroll(dut):
+    """Pulses on words 0 and 1 from commands delivered in the pre-roll, zero DAC words and no
+    stall counted in the pre-roll."""
+    plan = Plan("preroll", seed=318)
+    rng = random.Random(418)
+    envelope = random_envelope(rng)
+    plan.idle(6)
+    first = plan.run(120, preroll=LEAD)
+    plan.set_waves(0, random_waves(rng))
+    first.freq(0, 0, rng.getrandbits(32))
+    first.phase(0, 0, rng.getrandbits(32))
+    first.play(0, 0, rng.randrange(16))
+    first.feedback(1, rng.randrange(16), 5)
+    first.play(30, 2, rng.randrange(16))
+    plan.idle(8)
+    second = plan.run(80, preroll=LEAD)
+    second.play(3, 7, rng.randrange(16))
+    # Hold tready low over both pre-rolls and the words around them
+    for run in (first, second):
+        plan.tready_low |= set(range(run.cycle(-LEAD) - 2, run.cycle(4)))
+    bench, reference = await run_plan(dut, plan, envelope)
+    exact = first_samples(bench, reference, first) + first_samples(bench, reference, second)
+    assert exact == 4, f"preroll: {exact} of 4 pulses began on their exact sample"
+    print(f"preroll: pulses on words 0, 1 and 3 from commands in the pre-roll, {len(bench.stalls)} stalls"
+          f" counted for {len(plan.tready_low)} cycles of tready low")
 
 
 @cocotb.test()
@@ -551,7 +584,7 @@ async def test_random(dut):
             plan.read(run.cycle(rng.randrange(words)), rng.randrange(512))
         plan.idle(rng.randint(1, 20))
     plan.tready_low = {c for c in range(len(plan.cycles)) if rng.random() < 0.1}
-    # Envelope accesses may wait out a stretch of starts on every word
-    plan.access_limit = None
+    # Envelope accesses may be withdrawn during a stretch of starts on every word
+    plan.all_placed = False
     bench, reference = await run_plan(dut, plan, envelope)
     print(f"random: {starts} starts over {len(plan.runs)} runs, {len(reference.collisions)} collisions")
