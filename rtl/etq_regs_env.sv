@@ -179,7 +179,7 @@ module etq_regs_env
   assign o_write_refused = write_expired;
   assign o_read_done = (read_answer_r && rsp_valid_all[read_channel_r]) || read_expired;
   assign o_read_refused = read_expired;
-  assign o_read_data = read_expired ? '0 : rdata[read_lane_r*AXI_DATA_W+:AXI_DATA_W];
+  assign o_read_data = rdata[read_lane_r*AXI_DATA_W+:AXI_DATA_W];
 
   // Checks
   logic [MAX_DRIVE-1:0] rsp_other;
