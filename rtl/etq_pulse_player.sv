@@ -536,7 +536,8 @@ module etq_pulse_player
   // Register the DAC word, zero in reset, in the pre-roll and from the cycle after the stop cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) dac_r <= '0;
-    else if (i_running & ~i_stop & ~preroll_next) dac_r <= sample_r;
+    else if (preroll_next) dac_r <= '0;
+    else if (i_running & ~i_stop) dac_r <= sample_r;
     else dac_r <= '0;
   end
 
