@@ -1,0 +1,328 @@
+"""Envelope accesses under dense playback, STOP behind a waiting envelope write, and
+envelope accesses in the first cycle after reset."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from env import TopEnv, _int
+from model import regmap as rm
+from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, read_many, rng_for,
+                              smooth_envelope, write_many)
+
+# Bounds of the specification's "Envelope window" and "Registers"
+ENV_WAIT = 32
+COMMIT_LAST = ENV_WAIT + 1
+READ_LAST = ENV_WAIT + 5
+READ_REFUSED = ENV_WAIT + 2
+WRITE_ANSWER = 1
+READ_ANSWER = 2
+
+DENSE_FIRST = 40
+DENSE_WORDS = 250
+# Groups rewritten under playback, played in a later run as waveform 8
+REWRITTEN = list(range(300, 306))
+SPARE_WAVE = 8
+
+
+def env_index(addr):
+    """Channel and sample index of an envelope address of a present channel, or None."""
+    if not rm.REG_ENV_BASE <= addr < rm.REG_ENV_BASE + rm.ENV_STRIDE * BUILD.n_drive or addr & 3:
+        return None
+    channel, offset = divmod(addr - rm.REG_ENV_BASE, rm.ENV_STRIDE)
+    return channel, offset // 4
+
+
+def is_commit(addr):
+    index = env_index(addr)
+    return index is not None and index[1] % 8 == 7
+
+
+class ResponseWatch:
+    """Cycles in which BVALID and RVALID rise for each response, in order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.write_answers = []
+        self.read_answers = []
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        bvalid_before = rvalid_before = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            cycle = self.env.edge()
+            bvalid, rvalid = _int(dut.o_s_axil_bvalid), _int(dut.o_s_axil_rvalid)
+            if bvalid == 1 and not bvalid_before:
+                self.write_answers.append(cycle)
+            if rvalid == 1 and not rvalid_before:
+                self.read_answers.append(cycle)
+            bready, rready = _int(dut.i_s_axil_bready), _int(dut.i_s_axil_rready)
+            bvalid_before = bvalid == 1 and bready != 1
+            rvalid_before = rvalid == 1 and rready != 1
+
+    def reset(self):
+        self.write_answers = []
+        self.read_answers = []
+
+
+def check_bounds(env, watch, failures):
+    """Every response against the register and envelope bounds. Returns the refused
+    commits and reads."""
+    log = env.log
+    refused_writes = []
+    refused_reads = []
+    if len(watch.write_answers) != len(env.writes) or len(env.write_resps) != len(env.writes):
+        failures.append(f"{len(env.writes)} writes, {len(watch.write_answers)} BVALID rises,"
+                        f" {len(env.write_resps)} B handshakes")
+    for (accepted, addr, _), answered, (_, resp) in zip(env.writes, watch.write_answers, env.write_resps):
+        delay = answered - accepted
+        if is_commit(addr):
+            if resp == rm.RESP_SLVERR:
+                refused_writes.append(accepted)
+                ok = delay == COMMIT_LAST
+            else:
+                ok = resp == rm.RESP_OKAY and 1 <= delay <= COMMIT_LAST
+        else:
+            ok = delay == WRITE_ANSWER
+        if not ok:
+            failures.append(f"write {addr:#07x} accepted in cycle {accepted} answered {resp} in cycle {answered}")
+    if len(watch.read_answers) != len(env.reads):
+        failures.append(f"{len(env.reads)} reads, {len(watch.read_answers)} RVALID rises")
+    for (first, _, addr, data, resp), answered in zip(env.reads, watch.read_answers):
+        delay = answered - first
+        if env_index(addr) is not None:
+            if resp == rm.RESP_SLVERR:
+                refused_reads.append(first)
+                ok = delay == READ_REFUSED and data == 0
+            else:
+                ok = resp == rm.RESP_OKAY and READ_ANSWER <= delay <= READ_LAST
+        else:
+            ok = delay == READ_ANSWER
+        if not ok:
+            failures.append(f"read {addr:#07x} accepted in cycle {first} answered {resp} with {data:#x}"
+                            f" in cycle {answered}")
+    commits = [w for w in env.writes if is_commit(w[1])]
+    env_reads = [r for r in env.reads if env_index(r[2]) is not None]
+    log.info(f"bounds: {len(env.writes)} writes and {len(env.reads)} reads checked, {len(commits)} commits"
+             f" ({len(refused_writes)} refused), {len(env_reads)} envelope reads ({len(refused_reads)} refused)")
+    delays = [answered - accepted for (accepted, addr, _), answered in zip(env.writes, watch.write_answers)
+              if is_commit(addr)]
+    if delays:
+        log.info(f"bounds: commits answered {min(delays)} to {max(delays)} cycles after acceptance")
+    return refused_writes, refused_reads
+
+
+def forget_refused(env, refused_writes, refused_reads):
+    """Take refused accesses out of the record given to the model, since they have no effect."""
+    keep = [index for index, write in enumerate(env.writes)
+            if not (is_commit(write[1]) and write[0] in refused_writes)]
+    env.writes = [env.writes[index] for index in keep]
+    env.write_resps = [env.write_resps[index] for index in keep]
+    env.reads = [r for r in env.reads if not (env_index(r[2]) is not None and r[0] in refused_reads)]
+
+
+def load(rng, channels):
+    """Envelopes of the played groups and of the groups rewritten later, and the waveforms."""
+    writes = []
+    for channel in channels:
+        writes += envelope_writes(channel, smooth_envelope(rng, 8 * 20))
+        for group in REWRITTEN:
+            writes += envelope_writes(channel, smooth_envelope(rng, 8), first=8 * group)
+        for wave in range(4):
+            writes.append((H.ETQ_WAVE(channel, wave), H.ETQ_WAVE_VALUE(2 * wave, 24 + 8 * wave)))
+        writes.append((H.ETQ_WAVE(channel, SPARE_WAVE),
+                       H.ETQ_WAVE_VALUE(8 * REWRITTEN[0] // 16, 8 * len(REWRITTEN))))
+    return writes
+
+
+def dense_program(channel, offsets):
+    """A PLAY on every word from DENSE_FIRST, at the offsets that `offsets` gives."""
+    queue = H.ETQ_QUEUE_OF_DRIVE(channel)
+    writes = push_instr(queue, rm.set_freq(8 * 16, rm.freq_word(0.05 + 0.01 * channel)))
+    for k in range(DENSE_WORDS):
+        writes += push_instr(queue, rm.play(8 * (DENSE_FIRST + k) + offsets(k), k % 4))
+    return writes
+
+
+def spare_program(channel, word):
+    return push_instr(H.ETQ_QUEUE_OF_DRIVE(channel), rm.play(8 * word + channel, SPARE_WAVE))
+
+
+async def finish(env, watch, name, failures):
+    """Check the bounds, drop refused accesses from the model's record and check the rest."""
+    refused = check_bounds(env, watch, failures)
+    forget_refused(env, *refused)
+    prediction = await check_all(env, name)
+    for failure in failures:
+        env.log.error(failure)
+    assert not failures, f"{name}: {len(failures)} failures"
+    return prediction, refused
+
+
+@cocotb.test()
+async def stop_behind_envelope_commit(dut):
+    """A STOP offered while an envelope commit waits on a bank that starts on every word
+    hold busy is accepted within the bound, and the commit ends as specified."""
+    rng = rng_for(71)
+    env = TopEnv(dut, BUILD)
+    await env.start()
+    watch = ResponseWatch(env)
+    channel = 0
+    failures = []
+
+    async def body():
+        await write_many(env, load(rng, [channel]))
+        await write_many(env, dense_program(channel, lambda k: (3 * k) % 8))
+        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+        await env.until_word(DENSE_FIRST + 40)
+
+        # Stage a bank 0 group, then commit it with a STOP right behind
+        group = REWRITTEN[0]
+        samples = smooth_envelope(rng, 8)
+        await write_many(env, envelope_writes(channel, samples[:7], first=8 * group))
+        await RisingEdge(dut.i_clk)
+        commit, stop = await env.write_burst(
+            [(H.ETQ_ENV(channel, 8 * group + 7), H.ETQ_ENV_SAMPLE(*samples[7])), (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+        resp = env.write_resps[-2][1]
+        env.log.info(f"commit accepted in cycle {commit}, answered {resp}, STOP accepted in cycle {stop}"
+                     f" ({stop - commit} cycles later)")
+        if stop - commit > COMMIT_LAST + 1:
+            failures.append(f"STOP accepted {stop - commit} cycles after the commit, bound {COMMIT_LAST + 1}")
+        if resp != rm.RESP_SLVERR:
+            env.log.info("the commit found a free cycle in spite of the starts on every word")
+
+        # Read the group back once idle, then play it in a second run
+        await env.cycles(80)
+        await read_many(env, [H.ETQ_ENV(channel, 8 * group + k) for k in range(8)])
+        await write_many(env, spare_program(channel, 30) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+        await env.until_word(60)
+        prediction, (refused_writes, _) = await finish(env, watch, "stop_behind_envelope_commit", failures)
+        assert len(prediction.runs) == 2
+        env.log.info(f"stop: {len(refused_writes)} commit refused, the second run played the group as held")
+
+    await env.run(body(), max_cycles=30000)
+
+
+@cocotb.test()
+async def envelope_access_dense(dut):
+    """Envelope commits and reads on two channels that start a pulse on every word, alone
+    and at once: each is answered within its bound, as placed or refused, and a refused
+    commit leaves the group as it was."""
+    rng = rng_for(72)
+    env = TopEnv(dut, BUILD)
+    await env.start()
+    watch = ResponseWatch(env)
+    channels = [0, 1]
+    failures = []
+
+    async def body():
+        await write_many(env, load(rng, channels))
+        # Channel 0 steps its offsets so that both banks are taken at times, channel 1 keeps offset 0
+        await write_many(env, dense_program(0, lambda k: (3 * k) % 8))
+        await write_many(env, dense_program(1, lambda k: 0))
+        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+        await env.until_word(DENSE_FIRST + 10)
+
+        # Rewrite a bank 0 and a bank 1 group of channel 0 and a bank 1 group of channel 1,
+        # each read back at once
+        for channel, group in ((0, REWRITTEN[0]), (0, REWRITTEN[1]), (1, REWRITTEN[1])):
+            await write_many(env, envelope_writes(channel, smooth_envelope(rng, 8), first=8 * group))
+            await read_many(env, [H.ETQ_ENV(channel, 8 * group + 2)])
+
+        # Commit a bank 0 group of channel 0 while two reads wait
+        group = REWRITTEN[2]
+        await write_many(env, envelope_writes(0, smooth_envelope(rng, 8)[:7], first=8 * group))
+        read = cocotb.start_soon(read_many(env, [H.ETQ_ENV(1, 8 * group + 13), H.ETQ_ENV(0, 8 * group)]))
+        await write_many(env, [(H.ETQ_ENV(0, 8 * group + 7), H.ETQ_ENV_SAMPLE(1000, -1000))])
+        await read
+        word = env.timebase.word(env.cycle)
+        env.log.info(f"accesses done by word {word}, dense playback ends at word {DENSE_FIRST + DENSE_WORDS}")
+        if word >= DENSE_FIRST + DENSE_WORDS:
+            failures.append(f"accesses ran past the dense playback, to word {word}")
+
+        # Stop, read every rewritten group back and play it
+        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+        await env.cycles(80)
+        for channel in channels:
+            await read_many(env, [H.ETQ_ENV(channel, 8 * g + k) for g in REWRITTEN for k in (0, 7)])
+        await write_many(env, spare_program(0, 30) + spare_program(1, 40) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+        await env.until_word(70)
+        prediction, (refused_writes, refused_reads) = await finish(env, watch, "envelope_access_dense", failures)
+        env.log.info(f"dense: {len(refused_writes)} commits and {len(refused_reads)} reads refused")
+        assert refused_writes or refused_reads, "dense: nothing was refused, so the stimulus misses its purpose"
+
+    await env.run(body(), max_cycles=40000)
+
+
+@cocotb.test()
+async def envelope_first_cycle_after_reset(dut):
+    """An envelope write and an envelope read offered in the first cycle after reset ends are
+    accepted one cycle later and answered within their bounds."""
+    rng = rng_for(73)
+    env = TopEnv(dut, BUILD)
+    await env.start()
+    watch = ResponseWatch(env)
+    channel = BUILD.n_drive - 1
+    samples = smooth_envelope(rng, 8)
+    group = 12
+    seen = {}
+    failures = []
+
+    async def release():
+        # Offer both accesses with the release and watch three cycles
+        dut.i_rst_n.value = 1
+        dut.i_s_axil_awaddr.value = H.ETQ_ENV(channel, 8 * group)
+        dut.i_s_axil_awprot.value = 0
+        dut.i_s_axil_awvalid.value = 1
+        dut.i_s_axil_wdata.value = H.ETQ_ENV_SAMPLE(*samples[0])
+        dut.i_s_axil_wstrb.value = 0xF
+        dut.i_s_axil_wvalid.value = 1
+        dut.i_s_axil_araddr.value = H.ETQ_ENV(channel, 8 * group + 3)
+        dut.i_s_axil_arprot.value = 0
+        dut.i_s_axil_arvalid.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+            cycle = env.edge()
+            seen[cycle] = {name: _int(getattr(dut, name)) for name in
+                           ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_arready")}
+            if seen[cycle]["o_s_axil_awready"] == 1:
+                dut.i_s_axil_awvalid.value = 0
+            if seen[cycle]["o_s_axil_wready"] == 1:
+                dut.i_s_axil_wvalid.value = 0
+            if seen[cycle]["o_s_axil_arready"] == 1:
+                dut.i_s_axil_arvalid.value = 0
+        await env.cycles(READ_LAST + 4)
+        env.axil.write_if.b_channel.clear()
+        env.axil.read_if.r_channel.clear()
+
+    async def body():
+        await env.cycles(20)
+        watch.reset()
+        await env.reset(cycles=10, release=release)
+        release_cycle = env.reset_release
+        for cycle, values in sorted(seen.items()):
+            env.log.info(f"cycle {cycle}: {values}")
+        accepted = [w[0] for w in env.writes]
+        reads = [(r[0], r[2]) for r in env.reads]
+        env.log.info(f"release cycle {release_cycle}, write accepted in {accepted}, read accepted in {reads}")
+        if min(seen) != release_cycle:
+            failures.append(f"offers made in cycle {min(seen)}, not in the release cycle {release_cycle}")
+        if accepted[:1] != [release_cycle + 1]:
+            failures.append("the envelope write was not accepted one cycle after it was offered")
+        if reads[:1] != [(release_cycle + 1, H.ETQ_ENV(channel, 8 * group + 3))]:
+            failures.append("the envelope read was not accepted one cycle after it was offered")
+
+        # Finish the group, commit it with a read at once, and read it back
+        await write_many(env, envelope_writes(channel, samples[1:7], first=8 * group + 1))
+        read = cocotb.start_soon(read_many(env, [H.ETQ_ENV(channel, 8 * group + 6)]))
+        await write_many(env, envelope_writes(channel, samples[7:], first=8 * group + 7))
+        await read
+        readback = await read_many(env, [H.ETQ_ENV(channel, 8 * group + k) for k in range(8)])
+        got = [data for data, _ in readback]
+        want = [H.ETQ_ENV_SAMPLE(ei, eq) for ei, eq in samples]
+        if got != want:
+            failures.append(f"group read back as {[hex(v) for v in got]}, written {[hex(v) for v in want]}")
+        await finish(env, watch, "envelope_first_cycle_after_reset", failures)
+
+    await env.run(body(), max_cycles=20000)
