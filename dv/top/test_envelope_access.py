@@ -122,13 +122,45 @@ def forget_refused(env, refused_writes, refused_reads):
     env.reads = [r for r in env.reads if not (env_index(r[2]) is not None and r[0] in refused_reads)]
 
 
-def load(rng, channels):
+class Groups:
+    """Envelope samples as the tests expect them, from the writes and their answers."""
+
+    def __init__(self):
+        self.samples = {}
+
+    def set(self, channel, first, samples):
+        for k, (ei, eq) in enumerate(samples):
+            self.samples[(channel, first + k)] = H.ETQ_ENV_SAMPLE(ei, eq)
+
+    async def commit(self, env, channel, group, samples):
+        """Write a whole group; the test's copy changes only if the commit is answered OKAY."""
+        await write_many(env, envelope_writes(channel, samples, first=8 * group))
+        (accepted, addr, _), (_, resp) = env.writes[-1], env.write_resps[-1]
+        assert addr == H.ETQ_ENV(channel, 8 * group + 7)
+        if resp == rm.RESP_OKAY:
+            self.set(channel, 8 * group, samples)
+        env.log.info(f"commit of channel {channel} group {group} accepted in cycle {accepted}, answered {resp}")
+        return resp
+
+    async def read(self, env, pairs, failures):
+        """Read (channel, sample) pairs and compare every OKAY answer with the test's copy."""
+        answers = await read_many(env, [H.ETQ_ENV(channel, k) for channel, k in pairs])
+        for (channel, k), (data, resp) in zip(pairs, answers):
+            want = self.samples.get((channel, k))
+            if resp == rm.RESP_OKAY and want is not None and data != want:
+                failures.append(f"channel {channel} sample {k} read as {data:#010x}, expected {want:#010x}")
+        return answers
+
+
+def load(rng, channels, groups):
     """Envelopes of the played groups and of the groups rewritten later, and the waveforms."""
     writes = []
     for channel in channels:
         writes += envelope_writes(channel, smooth_envelope(rng, 8 * 20))
         for group in REWRITTEN:
-            writes += envelope_writes(channel, smooth_envelope(rng, 8), first=8 * group)
+            samples = smooth_envelope(rng, 8)
+            groups.set(channel, 8 * group, samples)
+            writes += envelope_writes(channel, samples, first=8 * group)
         for wave in range(4):
             writes.append((H.ETQ_WAVE(channel, wave), H.ETQ_WAVE_VALUE(2 * wave, 24 + 8 * wave)))
         writes.append((H.ETQ_WAVE(channel, SPARE_WAVE),
@@ -169,10 +201,11 @@ async def stop_behind_envelope_commit(dut):
     await env.start()
     watch = ResponseWatch(env)
     channel = 0
+    groups = Groups()
     failures = []
 
     async def body():
-        await write_many(env, load(rng, [channel]))
+        await write_many(env, load(rng, [channel], groups))
         await write_many(env, dense_program(channel, lambda k: (3 * k) % 8))
         await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
         await env.until_word(DENSE_FIRST + 40)
@@ -185,6 +218,8 @@ async def stop_behind_envelope_commit(dut):
         commit, stop = await env.write_burst(
             [(H.ETQ_ENV(channel, 8 * group + 7), H.ETQ_ENV_SAMPLE(*samples[7])), (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
         resp = env.write_resps[-2][1]
+        if resp == rm.RESP_OKAY:
+            groups.set(channel, 8 * group, samples)
         env.log.info(f"commit accepted in cycle {commit}, answered {resp}, STOP accepted in cycle {stop}"
                      f" ({stop - commit} cycles later)")
         if stop - commit > COMMIT_LAST + 1:
@@ -194,7 +229,7 @@ async def stop_behind_envelope_commit(dut):
 
         # Read the group back once idle, then play it in a second run
         await env.cycles(80)
-        await read_many(env, [H.ETQ_ENV(channel, 8 * group + k) for k in range(8)])
+        await groups.read(env, [(channel, 8 * group + k) for k in range(8)], failures)
         await write_many(env, spare_program(channel, 30) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
         await env.until_word(60)
         prediction, (refused_writes, _) = await finish(env, watch, "stop_behind_envelope_commit", failures)
@@ -214,10 +249,11 @@ async def envelope_access_dense(dut):
     await env.start()
     watch = ResponseWatch(env)
     channels = [0, 1]
+    groups = Groups()
     failures = []
 
     async def body():
-        await write_many(env, load(rng, channels))
+        await write_many(env, load(rng, channels, groups))
         # Channel 0 steps its offsets so that both banks are taken at times, channel 1 keeps offset 0
         await write_many(env, dense_program(0, lambda k: (3 * k) % 8))
         await write_many(env, dense_program(1, lambda k: 0))
@@ -227,15 +263,21 @@ async def envelope_access_dense(dut):
         # Rewrite a bank 0 and a bank 1 group of channel 0 and a bank 1 group of channel 1,
         # each read back at once
         for channel, group in ((0, REWRITTEN[0]), (0, REWRITTEN[1]), (1, REWRITTEN[1])):
-            await write_many(env, envelope_writes(channel, smooth_envelope(rng, 8), first=8 * group))
-            await read_many(env, [H.ETQ_ENV(channel, 8 * group + 2)])
+            await groups.commit(env, channel, group, smooth_envelope(rng, 8))
+            await groups.read(env, [(channel, 8 * group + 2)], failures)
 
-        # Commit a bank 0 group of channel 0 while two reads wait
+        # Commit a bank 0 group of channel 0 while two reads wait, the second in the same group.
+        # That read may see the old or the new group, so it is checked only against the model.
         group = REWRITTEN[2]
-        await write_many(env, envelope_writes(0, smooth_envelope(rng, 8)[:7], first=8 * group))
-        read = cocotb.start_soon(read_many(env, [H.ETQ_ENV(1, 8 * group + 13), H.ETQ_ENV(0, 8 * group)]))
-        await write_many(env, [(H.ETQ_ENV(0, 8 * group + 7), H.ETQ_ENV_SAMPLE(1000, -1000))])
+        samples = smooth_envelope(rng, 7) + [(1000, -1000)]
+        await write_many(env, envelope_writes(0, samples[:7], first=8 * group))
+        read = cocotb.start_soon(groups.read(env, [(1, 8 * group + 13)], failures))
+        later = cocotb.start_soon(read_many(env, [H.ETQ_ENV(0, 8 * group)]))
+        await write_many(env, envelope_writes(0, samples[7:], first=8 * group + 7))
+        if env.write_resps[-1][1] == rm.RESP_OKAY:
+            groups.set(0, 8 * group, samples)
         await read
+        await later
         word = env.timebase.word(env.cycle)
         env.log.info(f"accesses done by word {word}, dense playback ends at word {DENSE_FIRST + DENSE_WORDS}")
         if word >= DENSE_FIRST + DENSE_WORDS:
@@ -245,7 +287,7 @@ async def envelope_access_dense(dut):
         await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
         await env.cycles(80)
         for channel in channels:
-            await read_many(env, [H.ETQ_ENV(channel, 8 * g + k) for g in REWRITTEN for k in (0, 7)])
+            await groups.read(env, [(channel, 8 * g + k) for g in REWRITTEN for k in (0, 7)], failures)
         await write_many(env, spare_program(0, 30) + spare_program(1, 40) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
         await env.until_word(70)
         prediction, (refused_writes, refused_reads) = await finish(env, watch, "envelope_access_dense", failures)
