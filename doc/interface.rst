@@ -524,16 +524,20 @@ The AXI4-Lite port handles one write and one read at a time and answers each
 with a registered response. A write is accepted in the cycle in which the later
 of its AW and W handshakes completes. A write accepted in cycle ``A`` acts at
 the end of that cycle and is answered in cycle ``A + 1``. A read whose AR
-handshake completes in cycle ``R`` is answered in cycle ``R + 2``. Envelope
-reads and the envelope writes that commit a group are answered later, but
-within the bounds given in "Envelope window". The port takes the next access of
-one direction in the cycle after the previous response is taken, so the next
-write is accepted in cycle ``A + 2`` at the earliest, and an access never waits
-on playback for longer than those bounds. WSTRB is ignored and every write writes the whole register. Unmapped
-addresses, including those of absent tones, channels and queues, and addresses
-that are not a multiple of 4 answer SLVERR, and their reads return zero. Writes
-to read-only registers are ignored and answered OKAY. Write-only registers read
-as zero.
+handshake completes in cycle ``R`` is answered in cycle ``R + 2``. The next
+access of a direction is accepted in the cycle after the previous response of
+that direction is taken, at the earliest, so the next write is accepted in
+cycle ``A + 2`` at the earliest. WSTRB is ignored and every write writes the
+whole register. Unmapped addresses, including those of absent tones, channels
+and queues, and addresses that are not a multiple of 4 answer SLVERR, and their
+reads return zero. Writes to read-only registers are ignored and answered OKAY.
+Write-only registers read as zero.
+
+Envelope reads and the envelope writes that commit a group are answered later,
+within the bounds given in "Envelope window". While you take every response at
+once, a write that waits behind a commit accepted in cycle ``A`` is therefore
+accepted by cycle ``A + 34``, and a read that waits behind an envelope read
+whose AR handshake completed in cycle ``R`` by cycle ``R + 38``.
 
 Global registers
 ^^^^^^^^^^^^^^^^
@@ -802,8 +806,8 @@ is placed. While pulses start on consecutive words of a channel, playback can
 hold a bank for as long as the starts go on, and accesses to that bank are
 refused, so load envelopes between runs or between pulses.
 
-A pulse whose first word is in cycle ``A + 44`` or later uses the group that a
-commit accepted in cycle ``A`` and answered OKAY has written. A pulse that
+When a commit accepted in cycle ``A`` is answered OKAY, every pulse whose first
+word is in cycle ``A + 44`` or later plays the new group, and a pulse that
 reads the group earlier gets the whole old or the whole new group. A read whose
 AR handshake completes in or after the cycle in which the commit is answered
 returns the new group.
