@@ -258,13 +258,22 @@ async def envelope_access_dense(dut):
         await write_many(env, dense_program(0, lambda k: (3 * k) % 8))
         await write_many(env, dense_program(1, lambda k: 0))
         await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(DENSE_FIRST + 10)
+        await env.until_word(DENSE_FIRST)
 
         # Rewrite a bank 0 and a bank 1 group of channel 0 and a bank 1 group of channel 1,
         # each read back at once
         for channel, group in ((0, REWRITTEN[0]), (0, REWRITTEN[1]), (1, REWRITTEN[1])):
             await groups.commit(env, channel, group, smooth_envelope(rng, 8))
             await groups.read(env, [(channel, 8 * group + 2)], failures)
+
+        # Queue a STATUS read behind an envelope read of a bank 0 group
+        await read_many(env, [H.ETQ_ENV(0, 8 * REWRITTEN[0] + 1), H.ETQ_STATUS])
+        (env_first, _, _, _, env_resp), (status_first, _, _, _, _) = env.reads[-2:]
+        env.log.info(f"envelope read accepted in cycle {env_first} answered {env_resp},"
+                     f" STATUS read behind it accepted in cycle {status_first}")
+        if status_first - env_first > READ_LAST + 1:
+            failures.append(f"STATUS read accepted {status_first - env_first} cycles after the envelope read,"
+                            f" bound {READ_LAST + 1}")
 
         # Commit a bank 0 group of channel 0 while two reads wait, the second in the same group.
         # That read may see the old or the new group, so it is checked only against the model.
