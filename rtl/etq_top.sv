@@ -281,6 +281,7 @@ module etq_top
         .i_rst_n        (i_rst_n),
         .i_word         (word),
         .i_running      (running),
+        .i_preroll      (preroll),
         .i_stop         (run_stop),
         .i_fb_start     (fb_start[ch]),
         .i_play_cmd     (play_cmd[ch]),
