@@ -10,6 +10,7 @@ module etq_timebase
     output logic [WORD_COUNT_W-1:0] o_word,
     output logic                    o_running,
     output logic                    o_start,
+    output logic                    o_preroll,
     output logic                    o_stop,
     output logic                    o_stopping,
     output logic                    o_idle,
@@ -20,6 +21,9 @@ module etq_timebase
   localparam int HIGH_W = WORD_COUNT_W - LOW_W;
   localparam int DRAIN_W = $clog2(STOP_DRAIN);
   localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(STOP_DRAIN - 1);
+  localparam int PREROLL_W = $clog2(LEAD);
+  localparam logic [WORD_COUNT_W-1:0] PREROLL_FIRST = '0 - WORD_COUNT_W'(LEAD);
+  localparam logic [PREROLL_W-1:0] PREROLL_LAST = PREROLL_W'(LEAD - 1);
 
   typedef enum logic [1:0] {
     TB_IDLE,
@@ -40,6 +44,8 @@ module etq_timebase
   logic                         held_nxt;
   logic                         start_r;
   logic                         start_nxt;
+  logic                         preroll_r;
+  logic                         preroll_nxt;
   logic                         drain_end;
   logic                         running_r;
   logic                         stop_r;
@@ -55,26 +61,32 @@ module etq_timebase
   // Advance the run state
   always_comb begin
     state_nxt = state_r;
-    word_nxt  = word_count;
+    word_nxt = word_count;
     drain_nxt = drain_r;
-    held_nxt  = held_r;
+    held_nxt = held_r;
     start_nxt = 1'b0;
     drain_end = (state_r == TB_DRAIN) && (drain_r == DRAIN_LAST);
+
+    // The pre-roll counts W from -LEAD, so its low bits reach all ones on its last cycle
+    preroll_nxt = preroll_r && (word_low_r[PREROLL_W-1:0] != PREROLL_LAST);
 
     unique case (state_r)
       TB_IDLE: begin
         word_nxt = '0;
         if (i_start) begin
-          state_nxt = TB_RUN;
-          start_nxt = 1'b1;
+          state_nxt   = TB_RUN;
+          start_nxt   = 1'b1;
+          preroll_nxt = 1'b1;
+          word_nxt    = PREROLL_FIRST;
         end
       end
       TB_RUN: begin
         if (i_stop) state_nxt = TB_STOP;
       end
       TB_STOP: begin
-        state_nxt = TB_DRAIN;
-        drain_nxt = '0;
+        state_nxt   = TB_DRAIN;
+        preroll_nxt = 1'b0;
+        drain_nxt   = '0;
         if (i_start) held_nxt = 1'b1;
       end
       TB_DRAIN: begin
@@ -84,8 +96,10 @@ module etq_timebase
           word_nxt = '0;
           held_nxt = 1'b0;
           if (held_r || i_start) begin
-            state_nxt = TB_RUN;
-            start_nxt = 1'b1;
+            state_nxt   = TB_RUN;
+            start_nxt   = 1'b1;
+            preroll_nxt = 1'b1;
+            word_nxt    = PREROLL_FIRST;
           end else begin
             state_nxt = TB_IDLE;
           end
@@ -108,6 +122,7 @@ module etq_timebase
       drain_r <= '0;
       held_r <= 1'b0;
       start_r <= 1'b0;
+      preroll_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       running_r <= (state_nxt == TB_RUN) || (state_nxt == TB_STOP);
@@ -119,6 +134,7 @@ module etq_timebase
       drain_r <= drain_nxt;
       held_r <= held_nxt;
       start_r <= start_nxt;
+      preroll_r <= preroll_nxt;
     end
   end
 
@@ -126,6 +142,7 @@ module etq_timebase
   assign o_word       = {word_high_r, word_low_r};
   assign o_running    = running_r;
   assign o_start      = start_r;
+  assign o_preroll    = preroll_r;
   assign o_stop       = stop_r;
   assign o_stopping   = stopping_r;
   assign o_idle       = idle_r;
@@ -140,7 +157,14 @@ module etq_timebase
     && (o_stopping == (state_r == TB_DRAIN)) && (o_idle == (state_r == TB_IDLE)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_stop || o_running);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_start || (o_running && !o_stop));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_start || (o_word == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_start || (o_preroll && (o_word == PREROLL_FIRST)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_preroll || o_running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_preroll && !o_stop && (o_word == '1)) |=> (!o_preroll && (o_word == '0)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_running && !o_preroll) |-> (o_word < PREROLL_FIRST));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_preroll |-> (o_word >= PREROLL_FIRST));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_idle || (o_word == '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_start_held || o_stopping);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |=> o_stopping);

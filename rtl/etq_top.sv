@@ -65,6 +65,7 @@ module etq_top
   logic          [ WORD_COUNT_W-1:0]                    word;
   logic                                                 running;
   logic                                                 run_start;
+  logic                                                 preroll;
   logic                                                 run_stop;
   logic                                                 stopping;
   logic                                                 idle;
@@ -177,6 +178,7 @@ module etq_top
       .o_word      (word),
       .o_running   (running),
       .o_start     (run_start),
+      .o_preroll   (preroll),
       .o_stop      (run_stop),
       .o_stopping  (stopping),
       .o_idle      (idle),
@@ -312,8 +314,9 @@ module etq_top
       i_rst_n
   ) |-> (&o_adc_tready && &o_dac_tvalid));
 
-  // DAC silent outside a run
+  // DAC silent outside a run and in the pre-roll
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !running |-> (dac_tdata == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preroll |-> (dac_tdata == '0));
 
   // Run state exclusive
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot({running, stopping, idle}));
