@@ -7,32 +7,33 @@ module etq_seq_queue
     parameter  int NEAR_W,
     localparam int HIGH_W = WORD_COUNT_W - NEAR_W
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // Timebase view
-    input  logic                              i_issue_enable,
-    input  logic                              i_dispatch_enable,
-    input  logic                              i_stop,
-    input  logic                              i_running,
-    input  logic          [ WORD_COUNT_W-1:0] i_word_next,
-    input  logic          [       HIGH_W-1:0] i_word_next_high_plus,
-    input  logic          [        TAG_W-1:0] i_word_lead,
+    input  logic                                i_issue_enable,
+    input  logic                                i_dispatch_enable,
+    input  logic                                i_stop,
+    input  logic                                i_running,
+    input  logic            [ WORD_COUNT_W-1:0] i_word_next,
+    input  logic                                i_word_next_negative,
+    input  logic            [       HIGH_W-1:0] i_word_next_high_plus,
+    input  logic            [        TAG_W-1:0] i_word_lead,
     // Pushes, with the instruction registered one cycle after the valid
-    input  logic                              i_push_valid,
-    input  etq_instr_t                        i_push_instr,
-    input  logic                              i_clear,
-    output logic                              o_full,
-    output logic          [QUEUE_LEVEL_W-1:0] o_level,
+    input  logic                                i_push_valid,
+    input  etq_instr_t                          i_push_instr,
+    input  logic                                i_clear,
+    output logic                                o_full,
+    output logic            [QUEUE_LEVEL_W-1:0] o_level,
     // Commands
-    output etq_cmd_t                          o_play_cmd,
-    output etq_cmd_t                          o_window_cmd,
-    output etq_cmd_t                          o_freq_cmd,
-    output etq_cmd_t                          o_phase_cmd,
-    output etq_wait_cmd_t                     o_wait_cmd,
-    input  etq_outcome_t                      i_outcome,
+    output etq_cmd_t                            o_play_cmd,
+    output etq_window_cmd_t                     o_window_cmd,
+    output etq_cmd_t                            o_freq_cmd,
+    output etq_cmd_t                            o_phase_cmd,
+    output etq_wait_cmd_t                       o_wait_cmd,
+    input  etq_outcome_t                        i_outcome,
     // Events
-    output logic                              o_late,
-    output logic                              o_illegal
+    output logic                                o_late,
+    output logic                                o_illegal
 );
 
   localparam int ADDR_W = $clog2(QUEUE_DEPTH);
@@ -140,11 +141,14 @@ module etq_seq_queue
   endfunction
 
   // Compare once against the next cycle's word, so issue only reads flags. That word is
-  // W+1 while running and 0 otherwise. Only the low six bits are subtracted, and the high
+  // W+1 while running and -LEAD otherwise. Only the low six bits are subtracted, and the high
   // bits are compared with the next word's and their successor, so no carry chain is long.
+  // Instruction words are never negative, so while the pre-roll makes the next word
+  // negative, none lies before it and only words below 64 can be in range.
   function automatic reach_t reach(
       input logic [WORD_COUNT_W-1:0] word, input logic [WORD_COUNT_W-1:0] word_next,
-      input logic [HIGH_W-1:0] word_next_high_plus, input logic running);
+      input logic word_next_negative, input logic [HIGH_W-1:0] word_next_high_plus,
+      input logic running);
     logic   [  NEAR_W:0] low_diff;
     logic                borrow;
     logic   [HIGH_W-1:0] high;
@@ -157,18 +161,21 @@ module etq_seq_queue
     borrow = low_diff[NEAR_W];
     high = word[WORD_COUNT_W-1:NEAR_W];
     next_high = word_next[WORD_COUNT_W-1:NEAR_W];
-    ahead = less_than(high, next_high) || ((high == next_high) && borrow);
-    in_range = (borrow ? (high == word_next_high_plus) : (high == next_high)) &&
+    ahead = !word_next_negative && (less_than(high, next_high) || ((high == next_high) && borrow));
+    in_range = (borrow ? (high == word_next_high_plus) :
+        (!word_next_negative && (high == next_high))) &&
         (low_diff[NEAR_W-1:RANGE_W] == '0);
+
+    // Take W as -LEAD while idle or draining
     in_idle_range = word[WORD_COUNT_W-1:RANGE_W] == '0;
     if (running) begin
       result.late    = ahead || (in_range && (low_diff[RANGE_W-1:0] < RANGE_W'(LEAD)));
       result.at_lead = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD)));
       result.due     = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD)));
     end else begin
-      result.late    = in_idle_range && (word[RANGE_W-1:0] < RANGE_W'(LEAD));
-      result.at_lead = in_idle_range && (word[RANGE_W-1:0] <= RANGE_W'(LEAD));
-      result.due     = in_idle_range && (word[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD));
+      result.late    = 1'b0;
+      result.at_lead = in_idle_range && (word[RANGE_W-1:0] == '0);
+      result.due     = in_idle_range && (word[RANGE_W-1:0] <= RANGE_W'(AHEAD));
     end
     return result;
   endfunction
@@ -180,124 +187,128 @@ module etq_seq_queue
   endfunction
 
   // Queue positions
-  logic       [        POS_W-1:0] tail_r;
-  logic       [        POS_W-1:0] tail_nxt;
-  logic       [        POS_W-1:0] head_r;
-  logic       [        POS_W-1:0] head_nxt;
-  logic       [        POS_W-1:0] level;
-  logic                           push;
-  logic                           skip_debt;
+  logic            [           POS_W-1:0]                   tail_r;
+  logic            [           POS_W-1:0]                   tail_nxt;
+  logic            [           POS_W-1:0]                   head_r;
+  logic            [           POS_W-1:0]                   head_nxt;
+  logic            [           POS_W-1:0]                   level;
+  logic                                                     push;
+  logic                                                     skip_debt;
 
   // Main head buffer
-  slot_t                          main_slot_r       [        SLOTS];
-  slot_t                          main_slot_nxt     [        SLOTS];
-  reach_t                         main_reach_r;
-  reach_t                         main_reach_nxt;
-  logic       [      COUNT_W-1:0] main_count_r;
-  logic       [      COUNT_W-1:0] main_count_nxt;
-  logic       [        POS_W-1:0] main_fetch_r;
-  logic       [        POS_W-1:0] main_fetch_nxt;
-  logic                           main_inflight_r;
-  logic                           main_inflight_nxt;
-  logic       [        POS_W-1:0] main_target_r;
-  logic       [        POS_W-1:0] main_target_nxt;
+  slot_t                                                    main_slot_r       [        SLOTS];
+  slot_t                                                    main_slot_nxt     [        SLOTS];
+  reach_t                                                   main_reach_r;
+  reach_t                                                   main_reach_nxt;
+  logic            [         COUNT_W-1:0]                   main_count_r;
+  logic            [         COUNT_W-1:0]                   main_count_nxt;
+  logic            [           POS_W-1:0]                   main_fetch_r;
+  logic            [           POS_W-1:0]                   main_fetch_nxt;
+  logic                                                     main_inflight_r;
+  logic                                                     main_inflight_nxt;
+  logic            [           POS_W-1:0]                   main_target_r;
+  logic            [           POS_W-1:0]                   main_target_nxt;
 
   // Alternate head buffer, the skip continuation of a wait
-  slot_t                          alt_slot_r        [    ALT_SLOTS];
-  slot_t                          alt_slot_nxt      [    ALT_SLOTS];
-  reach_t                         alt_reach_r;
-  reach_t                         alt_reach_nxt;
-  logic       [      COUNT_W-1:0] alt_count_r;
-  logic       [      COUNT_W-1:0] alt_count_nxt;
-  logic       [        POS_W-1:0] alt_head_r;
-  logic       [        POS_W-1:0] alt_head_nxt;
-  logic       [        POS_W-1:0] alt_fetch_r;
-  logic       [        POS_W-1:0] alt_fetch_nxt;
-  logic                           alt_inflight_r;
-  logic                           alt_inflight_nxt;
-  logic       [        POS_W-1:0] alt_target_r;
-  logic       [        POS_W-1:0] alt_target_nxt;
-  logic                           keep_alt;
+  slot_t                                                    alt_slot_r        [    ALT_SLOTS];
+  slot_t                                                    alt_slot_nxt      [    ALT_SLOTS];
+  reach_t                                                   alt_reach_r;
+  reach_t                                                   alt_reach_nxt;
+  logic            [         COUNT_W-1:0]                   alt_count_r;
+  logic            [         COUNT_W-1:0]                   alt_count_nxt;
+  logic            [           POS_W-1:0]                   alt_head_r;
+  logic            [           POS_W-1:0]                   alt_head_nxt;
+  logic            [           POS_W-1:0]                   alt_fetch_r;
+  logic            [           POS_W-1:0]                   alt_fetch_nxt;
+  logic                                                     alt_inflight_r;
+  logic                                                     alt_inflight_nxt;
+  logic            [           POS_W-1:0]                   alt_target_r;
+  logic            [           POS_W-1:0]                   alt_target_nxt;
+  logic                                                     keep_alt;
 
   // Wait state
-  logic                           waiting_r;
-  logic                           waiting_nxt;
-  logic       [       SKIP_W-1:0] skip_r;
-  logic       [       SKIP_W-1:0] skip_nxt;
-  logic                           skipping_r;
-  logic                           skipping_nxt;
-  logic                           resume;
-  logic                           blocked;
-  logic                           use_alt;
+  logic                                                     waiting_r;
+  logic                                                     waiting_nxt;
+  logic            [          SKIP_W-1:0]                   skip_r;
+  logic            [          SKIP_W-1:0]                   skip_nxt;
+  logic                                                     skipping_r;
+  logic                                                     skipping_nxt;
+  logic                                                     resume;
+  logic                                                     blocked;
+  logic                                                     use_alt;
 
   // First instructions of both buffers
-  slot_t                          front_slot        [      BUFFERS];
-  reach_t                         front_reach       [      BUFFERS];
-  logic       [      COUNT_W-1:0] front_count       [      BUFFERS];
-  front_t                         front             [      BUFFERS];
+  slot_t                                                    front_slot        [      BUFFERS];
+  reach_t                                                   front_reach       [      BUFFERS];
+  logic            [         COUNT_W-1:0]                   front_count       [      BUFFERS];
+  front_t                                                   front             [      BUFFERS];
 
   // Buffer that issues in this cycle
-  slot_t                          live_slot         [        SLOTS];
-  front_t                         live;
-  logic       [      COUNT_W-1:0] live_count;
-  logic       [        POS_W-1:0] live_fetch;
-  logic       [        POS_W-1:0] live_fetch_next;
-  logic       [        POS_W-1:0] live_head;
-  logic       [        POS_W-1:0] live_head_next;
-  logic       [        POS_W-1:0] live_target;
-  logic       [        POS_W-1:0] second_target;
-  logic                           live_inflight;
-  reach_t                         first_reach;
-  reach_t                         second_reach;
-  reach_t                         main_first_reach;
-  reach_t                         main_second_reach;
-  reach_t                         alt_first_reach;
-  reach_t                         alt_second_reach;
+  slot_t                                                    live_slot         [        SLOTS];
+  front_t                                                   live;
+  logic            [         COUNT_W-1:0]                   live_count;
+  logic            [           POS_W-1:0]                   live_fetch;
+  logic            [           POS_W-1:0]                   live_fetch_next;
+  logic            [           POS_W-1:0]                   live_head;
+  logic            [           POS_W-1:0]                   live_head_next;
+  logic            [           POS_W-1:0]                   live_target;
+  logic            [           POS_W-1:0]                   second_target;
+  logic                                                     live_inflight;
+  reach_t                                                   first_reach;
+  reach_t                                                   second_reach;
+  reach_t                                                   main_first_reach;
+  reach_t                                                   main_second_reach;
+  reach_t                                                   alt_first_reach;
+  reach_t                                                   alt_second_reach;
 
   // RAM write, one cycle behind the push
-  logic                           write_r;
-  logic       [       ADDR_W-1:0] write_addr_r;
+  logic                                                     write_r;
+  logic            [          ADDR_W-1:0]                   write_addr_r;
 
   // RAM read
-  etq_instr_t                     ram_rdata;
-  slot_t                          read_slot;
-  reach_t                         read_reach;
-  logic       [        POS_W-1:0] read_target;
-  logic       [        POS_W-1:0] read_target_next;
-  logic                           main_room;
-  logic                           alt_room;
-  logic                           main_fetchable;
-  logic                           alt_fetchable;
-  logic                           want_main;
-  logic                           want_alt;
-  logic                           read;
-  logic       [        POS_W-1:0] read_position;
-  logic                           read_written;
-  logic                           forward;
-  logic                           forward_r;
+  etq_instr_t                                               ram_rdata;
+  slot_t                                                    read_slot;
+  reach_t                                                   read_reach;
+  logic            [           POS_W-1:0]                   read_target;
+  logic            [           POS_W-1:0]                   read_target_next;
+  logic                                                     main_room;
+  logic                                                     alt_room;
+  logic                                                     main_fetchable;
+  logic                                                     alt_fetchable;
+  logic                                                     want_main;
+  logic                                                     want_alt;
+  logic                                                     read;
+  logic            [           POS_W-1:0]                   read_position;
+  logic                                                     read_written;
+  logic                                                     forward;
+  logic                                                     forward_r;
 
   // Issue
-  logic                           flush;
-  logic                           issue;
-  logic                           accept;
-  logic                           bypass;
-  logic                           insert;
-  logic                           wait_start;
+  logic                                                     flush;
+  logic                                                     issue;
+  logic                                                     accept;
+  logic                                                     bypass;
+  logic                                                     insert;
+  logic                                                     wait_start;
 
   // Pending commands
-  logic       [PENDING_DEPTH-1:0] pending_valid_r;
-  logic       [PENDING_DEPTH-1:0] pending_valid_nxt;
-  entry_t                         pending_r         [PENDING_DEPTH];
-  logic       [PENDING_DEPTH-1:0] hit;
-  logic       [PENDING_DEPTH-1:0] free;
-  logic                           pending_full;
-  etq_cmd_t                       cmd_r             [        KINDS];
-  etq_cmd_t                       cmd_nxt           [        KINDS];
-  logic       [    MAX_TONES-1:0] wait_mask_r;
-  logic       [    MAX_TONES-1:0] wait_mask_nxt;
+  logic            [   PENDING_DEPTH-1:0]                   pending_valid_r;
+  logic            [   PENDING_DEPTH-1:0]                   pending_valid_nxt;
+  entry_t                                                   pending_r         [PENDING_DEPTH];
+  logic            [   PENDING_DEPTH-1:0]                   hit;
+  logic            [   PENDING_DEPTH-1:0]                   free;
+  logic                                                     pending_full;
+  etq_cmd_t                                                 cmd_r             [        KINDS];
+  etq_cmd_t                                                 cmd_nxt           [        KINDS];
+  etq_window_cmd_t                                          window_nxt;
+  logic            [SAMPLES_PER_WORD-1:0]                   window_start_r;
+  logic            [           TAG_W-1:0]                   window_word_r;
+  logic            [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] window_len_r;
+  logic            [       MAX_TONES-1:0]                   wait_mask_r;
+  logic            [       MAX_TONES-1:0]                   wait_mask_nxt;
 
-  logic                           late_r;
-  logic                           illegal_r;
+  logic                                                     late_r;
+  logic                                                     illegal_r;
 
   // Select the continuation on the outcome cycle
   assign resume = waiting_r && i_outcome.valid;
@@ -322,11 +333,12 @@ module etq_seq_queue
       front[b].tag = front_reach[b].late ? i_word_lead[TAG_BITS-1:0] :
           front_slot[b].word[TAG_BITS-1:0];
 
-      // Drop a second command of one kind for one word
+      // Drop a second command of one kind for one word, or for one sample for windows
       front[b].duplicate = 1'b0;
       for (int i = 0; i < PENDING_DEPTH; i++) begin
         front[b].duplicate = front[b].duplicate || (pending_valid_r[i] &&
-            (|(pending_r[i].kind & front_slot[b].kind)) && (pending_r[i].tag == front[b].tag));
+            (|(pending_r[i].kind & front_slot[b].kind)) && (pending_r[i].tag == front[b].tag) &&
+            (!front_slot[b].kind[KIND_WINDOW] || (pending_r[i].offset == front_slot[b].offset)));
       end
     end
   end
@@ -369,13 +381,18 @@ module etq_seq_queue
   assign read_slot = decode(forward_r ? i_push_instr : ram_rdata);
 
   always_comb begin
-    read_reach        = reach(read_slot.word, i_word_next, i_word_next_high_plus, i_running);
-    main_first_reach  = reach(main_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
-    main_second_reach = reach(main_slot_r[1].word, i_word_next, i_word_next_high_plus, i_running);
-    alt_first_reach   = reach(alt_slot_r[0].word, i_word_next, i_word_next_high_plus, i_running);
-    alt_second_reach  = reach(alt_slot_r[1].word, i_word_next, i_word_next_high_plus, i_running);
-    first_reach       = use_alt ? alt_first_reach : main_first_reach;
-    second_reach      = use_alt ? alt_second_reach : main_second_reach;
+    read_reach =
+        reach(read_slot.word, i_word_next, i_word_next_negative, i_word_next_high_plus, i_running);
+    main_first_reach = reach(main_slot_r[0].word, i_word_next, i_word_next_negative,
+                             i_word_next_high_plus, i_running);
+    main_second_reach = reach(main_slot_r[1].word, i_word_next, i_word_next_negative,
+                              i_word_next_high_plus, i_running);
+    alt_first_reach = reach(alt_slot_r[0].word, i_word_next, i_word_next_negative,
+                            i_word_next_high_plus, i_running);
+    alt_second_reach = reach(alt_slot_r[1].word, i_word_next, i_word_next_negative,
+                             i_word_next_high_plus, i_running);
+    first_reach = use_alt ? alt_first_reach : main_first_reach;
+    second_reach = use_alt ? alt_second_reach : main_second_reach;
   end
 
   assign read_target = live_head + 1'b1 + POS_W'(read_slot.skip);
@@ -525,14 +542,14 @@ module etq_seq_queue
     for (int k = 0; k < KINDS; k++) begin
       cmd_nxt[k] = '0;
       for (int i = 0; i < PENDING_DEPTH; i++) begin
-        if (hit[i] && pending_r[i].kind[k]) begin
+        if (hit[i] && pending_r[i].kind[k] && (k != KIND_WINDOW)) begin
           cmd_nxt[k].valid  = 1'b1;
           cmd_nxt[k].offset = cmd_nxt[k].offset | pending_r[i].offset;
           cmd_nxt[k].arg    = cmd_nxt[k].arg | pending_r[i].arg;
           if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | pending_r[i].tone_mask;
         end
       end
-      if (bypass && live_slot[0].kind[k]) begin
+      if (bypass && live_slot[0].kind[k] && (k != KIND_WINDOW)) begin
         cmd_nxt[k].valid  = 1'b1;
         cmd_nxt[k].offset = cmd_nxt[k].offset | live_slot[0].offset;
         cmd_nxt[k].arg    = cmd_nxt[k].arg | live_slot[0].arg;
@@ -540,6 +557,27 @@ module etq_seq_queue
       end
       if (cmd_nxt[k].valid) cmd_nxt[k].word = i_word_lead[TAG_W-1:0];
       if (i_stop) cmd_nxt[k] = '0;
+    end
+  end
+
+  // Gather the window starts of one word, one lane per offset
+  always_comb begin
+    window_nxt = '0;
+    if (!DRIVE) begin
+      for (int o = 0; o < SAMPLES_PER_WORD; o++) begin
+        for (int i = 0; i < PENDING_DEPTH; i++) begin
+          if (hit[i] && pending_r[i].kind[KIND_WINDOW] && (int'(pending_r[i].offset) == o)) begin
+            window_nxt.start[o]  = 1'b1;
+            window_nxt.len_m1[o] = window_nxt.len_m1[o] | pending_r[i].arg[WINDOW_LEN_W-1:0];
+          end
+        end
+        if (bypass && live_slot[0].kind[KIND_WINDOW] && (int'(live_slot[0].offset) == o)) begin
+          window_nxt.start[o]  = 1'b1;
+          window_nxt.len_m1[o] = window_nxt.len_m1[o] | live_slot[0].arg[WINDOW_LEN_W-1:0];
+        end
+      end
+      window_nxt.word = i_word_lead;
+      if (i_stop) window_nxt.start = '0;
     end
   end
 
@@ -568,6 +606,7 @@ module etq_seq_queue
       late_r          <= 1'b0;
       illegal_r       <= 1'b0;
       for (int k = 0; k < KINDS; k++) cmd_r[k] <= '0;
+      window_start_r <= '0;
     end else begin
       tail_r          <= tail_nxt;
       head_r          <= head_nxt;
@@ -591,14 +630,17 @@ module etq_seq_queue
       late_r          <= issue && live.legal && live.reach.late;
       illegal_r       <= issue && (!live.legal || live.duplicate);
       for (int k = 0; k < KINDS; k++) cmd_r[k] <= cmd_nxt[k];
+      window_start_r <= window_nxt.start;
     end
   end
 
   // Register the buffered data, which the counts and valid bits qualify
   always_ff @(posedge i_clk) begin
-    main_slot_r  <= main_slot_nxt;
-    alt_slot_r   <= alt_slot_nxt;
-    wait_mask_r  <= wait_mask_nxt;
+    main_slot_r <= main_slot_nxt;
+    alt_slot_r <= alt_slot_nxt;
+    wait_mask_r <= wait_mask_nxt;
+    window_word_r <= window_nxt.word;
+    window_len_r <= window_nxt.len_m1;
     write_addr_r <= tail_r[ADDR_W-1:0];
     for (int i = 0; i < PENDING_DEPTH; i++) begin
       if (insert && free[i]) begin
@@ -626,14 +668,15 @@ module etq_seq_queue
 
   // Drive the commands, never in the stop cycle
   always_comb begin
-    o_play_cmd         = cmd_r[KIND_PLAY];
-    o_window_cmd       = cmd_r[KIND_WINDOW];
-    o_freq_cmd         = cmd_r[KIND_FREQ];
-    o_phase_cmd        = cmd_r[KIND_PHASE];
-    o_play_cmd.valid   = cmd_r[KIND_PLAY].valid && !i_stop;
-    o_window_cmd.valid = cmd_r[KIND_WINDOW].valid && !i_stop;
-    o_freq_cmd.valid   = cmd_r[KIND_FREQ].valid && !i_stop;
-    o_phase_cmd.valid  = cmd_r[KIND_PHASE].valid && !i_stop;
+    o_play_cmd          = cmd_r[KIND_PLAY];
+    o_window_cmd.word   = window_word_r;
+    o_window_cmd.len_m1 = window_len_r;
+    o_freq_cmd          = cmd_r[KIND_FREQ];
+    o_phase_cmd         = cmd_r[KIND_PHASE];
+    o_play_cmd.valid    = cmd_r[KIND_PLAY].valid && !i_stop;
+    o_window_cmd.start  = i_stop ? '0 : window_start_r;
+    o_freq_cmd.valid    = cmd_r[KIND_FREQ].valid && !i_stop;
+    o_phase_cmd.valid   = cmd_r[KIND_PHASE].valid && !i_stop;
   end
 
   // Reserved argument bits are ignored
@@ -680,20 +723,37 @@ module etq_seq_queue
   // Check the pending set
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || (free != '0));
 
-  // Check one command per bus, none from the stop cycle on
+  // Check one command per bus and word, one window start per sample, none from the stop
+  // cycle on
   for (genvar k = 0; k < KINDS; k++) begin : g_bus_check
-    logic [PENDING_DEPTH:0] source;
-    always_comb begin
-      for (int i = 0; i < PENDING_DEPTH; i++) source[i] = hit[i] && pending_r[i].kind[k];
-      source[PENDING_DEPTH] = bypass && live_slot[0].kind[k];
+    if (k != KIND_WINDOW) begin : g_kind
+      logic [PENDING_DEPTH:0] source;
+      always_comb begin
+        for (int i = 0; i < PENDING_DEPTH; i++) source[i] = hit[i] && pending_r[i].kind[k];
+        source[PENDING_DEPTH] = bypass && live_slot[0].kind[k];
+      end
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !cmd_r[k].valid || i_stop || i_dispatch_enable);
     end
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !cmd_r[k].valid || i_stop || i_dispatch_enable);
   end
 
+  for (genvar o = 0; o < SAMPLES_PER_WORD; o++) begin : g_window_check
+    logic [PENDING_DEPTH:0] source;
+    always_comb begin
+      for (int i = 0; i < PENDING_DEPTH; i++) begin
+        source[i] = hit[i] && pending_r[i].kind[KIND_WINDOW] && (int'(pending_r[i].offset) == o);
+      end
+      source[PENDING_DEPTH] = bypass && live_slot[0].kind[KIND_WINDOW] &&
+          (int'(live_slot[0].offset) == o);
+    end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) DRIVE || !cmd_r[KIND_WINDOW].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !DRIVE || (window_start_r == '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_play_cmd.valid || o_window_cmd.valid || o_freq_cmd.valid || o_phase_cmd.valid ||
+    !(o_play_cmd.valid || (o_window_cmd.start != '0) || o_freq_cmd.valid || o_phase_cmd.valid ||
       o_wait_cmd.valid) || i_dispatch_enable);
 
   // Check the wait and the outcome

@@ -6,28 +6,28 @@ module etq_sequencer
     parameter int N_TONES = 16,
     parameter int N_DRIVE = 16
 ) (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
-    input  logic          [   WORD_COUNT_W-1:0]                    i_word,
-    input  logic                                                   i_running,
-    input  logic                                                   i_stop,
-    input  logic                                                   i_idle,
-    input  logic                                                   i_push_valid,
-    input  logic          [    QUEUE_IDX_W-1:0]                    i_push_queue,
-    input  etq_instr_t                                             i_push_instr,
-    input  logic          [N_TONES+N_DRIVE-1:0]                    i_clear,
-    output logic          [N_TONES+N_DRIVE-1:0]                    o_full,
-    output logic          [N_TONES+N_DRIVE-1:0][QUEUE_LEVEL_W-1:0] o_level,
-    output etq_cmd_t      [        N_TONES-1:0]                    o_window_cmd,
-    output etq_cmd_t      [        N_TONES-1:0]                    o_tone_freq_cmd,
-    output etq_cmd_t      [        N_TONES-1:0]                    o_tone_phase_cmd,
-    output etq_cmd_t      [        N_DRIVE-1:0]                    o_play_cmd,
-    output etq_cmd_t      [        N_DRIVE-1:0]                    o_drive_freq_cmd,
-    output etq_cmd_t      [        N_DRIVE-1:0]                    o_drive_phase_cmd,
-    output etq_wait_cmd_t [        N_DRIVE-1:0]                    o_wait_cmd,
-    input  etq_outcome_t  [        N_DRIVE-1:0]                    i_outcome,
-    output logic          [N_TONES+N_DRIVE-1:0]                    o_late,
-    output logic          [N_TONES+N_DRIVE-1:0]                    o_illegal
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic            [   WORD_COUNT_W-1:0]                    i_word,
+    input  logic                                                     i_running,
+    input  logic                                                     i_stop,
+    input  logic                                                     i_idle,
+    input  logic                                                     i_push_valid,
+    input  logic            [    QUEUE_IDX_W-1:0]                    i_push_queue,
+    input  etq_instr_t                                               i_push_instr,
+    input  logic            [N_TONES+N_DRIVE-1:0]                    i_clear,
+    output logic            [N_TONES+N_DRIVE-1:0]                    o_full,
+    output logic            [N_TONES+N_DRIVE-1:0][QUEUE_LEVEL_W-1:0] o_level,
+    output etq_window_cmd_t [        N_TONES-1:0]                    o_window_cmd,
+    output etq_cmd_t        [        N_TONES-1:0]                    o_tone_freq_cmd,
+    output etq_cmd_t        [        N_TONES-1:0]                    o_tone_phase_cmd,
+    output etq_cmd_t        [        N_DRIVE-1:0]                    o_play_cmd,
+    output etq_cmd_t        [        N_DRIVE-1:0]                    o_drive_freq_cmd,
+    output etq_cmd_t        [        N_DRIVE-1:0]                    o_drive_phase_cmd,
+    output etq_wait_cmd_t   [        N_DRIVE-1:0]                    o_wait_cmd,
+    input  etq_outcome_t    [        N_DRIVE-1:0]                    i_outcome,
+    output logic            [N_TONES+N_DRIVE-1:0]                    o_late,
+    output logic            [N_TONES+N_DRIVE-1:0]                    o_illegal
 );
 
   localparam int N_QUEUES = N_TONES + N_DRIVE;
@@ -40,8 +40,8 @@ module etq_sequencer
   localparam int LOW_W = 32;
   localparam int HIGH_W = WORD_COUNT_W - LOW_W;
   localparam int NEAR_W = 6;
-  localparam logic [WORD_COUNT_W-1:0] NEXT_IDLE = WORD_COUNT_W'(1);
-  localparam logic [WORD_COUNT_W-1:0] BEYOND_IDLE = WORD_COUNT_W'(1 + (1 << NEAR_W));
+  localparam logic [WORD_COUNT_W-1:0] NEXT_IDLE = WORD_COUNT_W'(1) - WORD_COUNT_W'(LEAD);
+  localparam logic [WORD_COUNT_W-1:0] BEYOND_IDLE = WORD_COUNT_W'((1 << NEAR_W) + 1 - LEAD);
 
   logic       [       LOW_W-1:0] word_next_low_r;
   logic       [      HIGH_W-1:0] word_next_high_r;
@@ -49,30 +49,37 @@ module etq_sequencer
   logic       [      HIGH_W-1:0] word_beyond_high_r;
   logic       [WORD_COUNT_W-1:0] word_next;
   logic       [WORD_COUNT_W-1:0] word_beyond;
+  logic                          word_next_negative_r;
   logic       [       TAG_W-1:0] word_lead_r;
   logic                          issue_enable;
   logic                          dispatch_enable;
   logic                          run_view;
   logic       [    N_QUEUES-1:0] push_valid;
   logic       [ PUSH_COPIES-1:0] push_copy;
-  etq_instr_t                    push_instr_r       [PUSH_COPIES];
+  etq_instr_t                    push_instr_r         [PUSH_COPIES];
 
   // Count W+1, W+65 and W+LEAD alongside the timebase, so no queue adds to W in its issue
-  // path. They hold the idle view (W = 0) from the stop cycle on, because the queues issue
-  // in the drain as if idle. W+65 gives the queues the successor of the high bits of W+1,
-  // and the counters are split at 32 bits, so no carry chain is long.
+  // path. Outside a run they hold the first pre-roll cycle's values, because the queues
+  // issue while idle and draining as if W were -LEAD. W+65 gives the queues the successor
+  // of the high bits of W+1, and the counters are split at 32 bits, so no carry chain is
+  // long. A flag marks W+1 as negative, which holds until the low half wraps in the
+  // pre-roll.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_running || i_stop) begin
-      word_next_low_r    <= NEXT_IDLE[LOW_W-1:0];
-      word_next_high_r   <= NEXT_IDLE[WORD_COUNT_W-1:LOW_W];
-      word_beyond_low_r  <= BEYOND_IDLE[LOW_W-1:0];
-      word_beyond_high_r <= BEYOND_IDLE[WORD_COUNT_W-1:LOW_W];
-      word_lead_r        <= TAG_W'(LEAD);
+      word_next_low_r      <= NEXT_IDLE[LOW_W-1:0];
+      word_next_high_r     <= NEXT_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_beyond_low_r    <= BEYOND_IDLE[LOW_W-1:0];
+      word_beyond_high_r   <= BEYOND_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_next_negative_r <= 1'b1;
+      word_lead_r          <= '0;
     end else begin
       word_next_low_r   <= word_next_low_r + 1'b1;
       word_beyond_low_r <= word_beyond_low_r + 1'b1;
       word_lead_r       <= word_lead_r + 1'b1;
-      if (&word_next_low_r) word_next_high_r <= word_next_high_r + 1'b1;
+      if (&word_next_low_r) begin
+        word_next_high_r     <= word_next_high_r + 1'b1;
+        word_next_negative_r <= 1'b0;
+      end
       if (&word_beyond_low_r) word_beyond_high_r <= word_beyond_high_r + 1'b1;
     end
   end
@@ -122,6 +129,7 @@ module etq_sequencer
         .i_stop               (i_stop),
         .i_running            (run_view),
         .i_word_next          (word_next),
+        .i_word_next_negative (word_next_negative_r),
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
         .i_word_lead          (word_lead_r),
         .i_push_valid         (push_valid[t]),
@@ -144,9 +152,9 @@ module etq_sequencer
   for (genvar d = 0; d < N_DRIVE; d++) begin : g_drive
     localparam int Q = N_TONES + d;
 
-    // Only the valid bit of the unused kind is checked
+    // Only the starts of the unused kind are checked
     // verilator lint_off UNUSEDSIGNAL
-    etq_cmd_t window_cmd;
+    etq_window_cmd_t window_cmd;
     // verilator lint_on UNUSEDSIGNAL
 
     etq_seq_queue #(
@@ -160,6 +168,7 @@ module etq_sequencer
         .i_stop               (i_stop),
         .i_running            (run_view),
         .i_word_next          (word_next),
+        .i_word_next_negative (word_next_negative_r),
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
         .i_word_lead          (word_lead_r),
         .i_push_valid         (push_valid[Q]),
@@ -185,7 +194,7 @@ module etq_sequencer
   end
 
   for (genvar d = 0; d < N_DRIVE; d++) begin : g_drive_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !g_drive[d].window_cmd.valid);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_drive[d].window_cmd.start == '0);
   end
 
   // Check the pushes and the timebase view
@@ -200,6 +209,9 @@ module etq_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     word_beyond == word_next + WORD_COUNT_W'(1 << NEAR_W));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_running || i_idle) || (word_lead_r == TAG_W'(i_word + WORD_COUNT_W'(LEAD))));
+    !i_running || (word_lead_r == TAG_W'(i_word + WORD_COUNT_W'(LEAD))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_idle || (word_lead_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_running || (word_next_negative_r == word_next[WORD_COUNT_W-1]));
 
 endmodule

@@ -185,6 +185,9 @@ module etq_top
       .o_start_held(start_held)
   );
 
+  // Window starts by word
+  etq_window_cmd_t [N_TONES-1:0] window_starts;
+
   etq_sequencer #(
       .N_TONES(N_TONES),
       .N_DRIVE(N_DRIVE)
@@ -201,7 +204,7 @@ module etq_top
       .i_clear          (queue_clear),
       .o_full           (queue_full),
       .o_level          (queue_level),
-      .o_window_cmd     (window_cmd),
+      .o_window_cmd     (window_starts),
       .o_tone_freq_cmd  (tone_freq_cmd),
       .o_tone_phase_cmd (tone_phase_cmd),
       .o_play_cmd       (play_cmd),
@@ -212,6 +215,22 @@ module etq_top
       .o_late           (late),
       .o_illegal        (illegal)
   );
+
+  // Pass the earliest window start of each word to the boxcar, which still takes one start
+  // per word. Later starts of the word are lost here until the boxcar takes the whole bus.
+  always_comb begin
+    for (int t = 0; t < N_TONES; t++) begin
+      window_cmd[t]      = '0;
+      window_cmd[t].word = window_starts[t].word;
+      for (int o = SAMPLES_PER_WORD - 1; o >= 0; o--) begin
+        if (window_starts[t].start[o]) begin
+          window_cmd[t].valid  = 1'b1;
+          window_cmd[t].offset = OFFSET_W'(o);
+          window_cmd[t].arg    = ARG_W'(window_starts[t].len_m1[o]);
+        end
+      end
+    end
+  end
 
   // Readout lines
   for (genvar line = 0; line < N_LINES; line++) begin : g_line
