@@ -421,3 +421,31 @@ async def test_random_traffic(dut):
         _, queues = await run_and_check(bench, schedule, 150, f"traffic seed {seed}")
         assert sum(len(late_indices(ref)) for ref in queues) > 0
         assert sum(len(illegal_indices(ref)) for ref in queues) > 0
+
+
+@cocotb.test()
+async def test_stop_flush(dut):
+    """STOP ends a wait and discards outstanding skips; pushes after it serve the next run."""
+    bench = SequencerBench(dut)
+    channel = 1 % bench.n_drive
+    queue = bench.n_tones + channel
+    for case in ("waiting", "skip debt", "outcome in stop cycle"):
+        wait = Instr(sample(10, 1), OP_WAIT_BRANCH, arg=0x00100000, skip=5, tone_mask=2)
+        program = [wait, tone_op(OP_PLAY, 80, 0, 1), tone_op(OP_SET_PHASE, 80, 0, 2)]
+        schedule, start = before_start([(queue, program)])
+        tb = timebase(schedule, start + 600)
+        stop = word_cycle(tb, 40)
+        if case == "skip debt":
+            schedule.outcome(word_cycle(tb, 30), channel, True)
+        elif case == "outcome in stop cycle":
+            schedule.outcome(stop + 1, channel, True)
+        schedule.stop(stop)
+        second = [tone_op(OP_SET_FREQ, word, 3, word) for word in (0, 1, 2)]
+        schedule.push_program(stop + 4, queue, second, 8)
+        restart = stop + 2 + STOP_DRAIN + 20
+        schedule.start(restart)
+        _, queues = await run_and_check(bench, schedule, 60, f"STOP flush, {case}")
+        ref = queues[queue]
+        delivered = [command.instr.arg for command in ref.commands if command.cycle > restart]
+        assert delivered == [0, 1, 2], (case, delivered)
+        assert not late_indices(ref)
