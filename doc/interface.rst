@@ -151,7 +151,9 @@ handshakes completes) begins a pre-roll of ``LEAD = 16`` cycles, ``A + 2`` to
 ``A + 17``, in which ``W`` counts from -16 to -1 (modulo 2^61). ``W`` then
 reads 0 in cycle ``A + 18``, 1 in ``A + 19``, and so on. The queues deliver
 the commands for the first words during the pre-roll, so an instruction on any
-sample from 0 on can be on time (see "Issue and lead"). During the pre-roll
+sample from 0 on can be on time (see "Issue and lead"). Instruction words are
+unsigned and are compared with ``W`` as integers, so no instruction lies on a
+pre-roll word, and one on a word near 2^61 is far ahead. During the pre-roll
 TIME_LO and TIME_HI read ``8*W`` modulo 2^64, ADC words are ignored and
 nothing is counted against the converter ports. Port alignment is exact:
 
@@ -254,7 +256,7 @@ An instruction issued in cycle ``c`` is on time if its word is at least
 ``W(c) + LEAD``. It then takes effect on its own word and offset. Otherwise it
 is late. A late instruction takes effect on word ``W(c) + LEAD`` at its own
 offset, and sets the sticky LATE error and the late counter. While the block is
-idle every instruction on word 0 or later is on time.
+idle or draining every instruction on word 0 or later is on time.
 
 Instructions of one queue may share a word, such as a SET_PHASE and a PLAY on
 one sample. Each queue applies at most one PLAY, SET_FREQ, SET_PHASE and
@@ -272,14 +274,21 @@ Rate bound
 Because a queue issues one instruction per cycle at most ``LEAD + AHEAD``
 words ahead, it can keep only a limited number of instructions on time. Take a
 program that is pushed before START, lies in time order in its queue and holds
-no WAIT_BRANCH. Its instructions are all on time exactly when no ``k``
-consecutive words (``k >= 1``) hold more than ``k + 8`` of them. Where the
-bound is exceeded, the first late instruction is the first one, in queue
-order, that together with the instructions before it makes ``k + 9`` in ``k``
-consecutive words ending at its own word. For example, one queue can place
-nine instructions on one word, or ten one-sample windows on consecutive
-samples, and the next one is late. Windows of eight samples or more can follow
-each other without end. After a WAIT_BRANCH the resume rule below applies.
+no WAIT_BRANCH and no instruction that is skipped or dropped. Its instructions
+are all on time exactly when no ``k`` consecutive words (``k >= 1``) hold more
+than ``k + 8`` of them. Where the bound is exceeded, the first late instruction
+is the first one, in queue order, that together with the instructions before it
+makes ``k + 9`` in ``k`` consecutive words ending at its own word. This holds
+from word 0 on, however soon START follows the last push.
+
+For example, a tone queue can place nine instructions on one word (eight
+WINDOWs and a SET_FREQ), or ten one-sample windows on consecutive samples from
+an offset of 0 to 5, and the next one is late. A train of one-sample windows
+that starts on offset 6 or 7 spreads over three words, so its first eleven
+windows are on time and the twelfth is late. Windows of eight samples or more can follow each
+other without end. A skipped or dropped instruction is never pending, so a
+program that holds one can keep more instructions on time than the bound
+allows. After a WAIT_BRANCH the resume rule below applies.
 
 Instructions in a queue do not have to be in time order. Each is applied on its
 own word, but a far-future instruction holds back the ones behind it until it

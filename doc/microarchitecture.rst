@@ -60,9 +60,10 @@ The CTRL write accepted in cycle ``A`` reaches the timebase as a one-cycle
   2^61) and carries ``o_start``. ``W`` reads 0 in the first cycle after the
   pre-roll.
 * Running with ``i_stop``: the next cycle is the stop cycle. It still runs,
-  reads the stop word and carries ``o_stop``. The 64 cycles after it are the
-  drain (``o_stopping``), in which ``W`` keeps counting. Then the timebase is
-  idle (``o_idle``) and reads ``W = 0``.
+  reads the stop word and carries ``o_stop``, and it keeps ``o_preroll`` when
+  it falls in the pre-roll. The 64 cycles after it are the drain
+  (``o_stopping``), in which ``W`` keeps counting. Then the timebase is idle
+  (``o_idle``) and reads ``W = 0``.
 * ``i_start`` in the stop cycle or the drain sets ``o_start_held``. The cycle
   after the last drain cycle is then the first running cycle.
 * ``o_running`` is high from the first running cycle to the stop cycle, both
@@ -76,17 +77,25 @@ Commands
 The sequencer delivers each command to its unit in cycle ``word - CMD_LEAD``
 (``CMD_LEAD = 15``), exactly, as a one-cycle ``etq_cmd_t`` or
 ``etq_wait_cmd_t`` with ``valid`` set, the target word tag and the offset. A
-late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and,
-while running, arrives in cycle ``c + 1``.
+late command is retargeted to ``W(c) + LEAD`` for the issue cycle ``c`` and
+arrives in cycle ``c + 1``. ``o_late`` and ``o_illegal`` pulse for one cycle
+per queue in the cycle after the issue.
+
+While idle or draining the queues issue as if ``W`` were -16 and nothing is
+delivered. Commands for words 0 to 8 wait in the pending list and arrive in
+the pre-roll, in the cycle in which ``W`` reads their word minus 15, like any
+other. The sequencer keeps its own copies of ``W + 1``, ``W + 65`` and
+``W + LEAD`` and a flag that marks ``W + 1`` as negative, because instruction
+words are unsigned and the pre-roll words are not.
 
 WINDOW commands travel on their own bus, ``etq_window_cmd_t``, one per tone.
 In the delivery cycle of word ``w`` it carries every window start of that
 word at once: ``start[o]`` is set for a start on offset ``o`` and
 ``len_m1[o]`` holds its length minus one. The queue's pending list keeps the
-starts of one word as separate entries until that cycle. While idle nothing is delivered, and
-a command retargeted to word 16 arrives in cycle 1 of the run like any other. Each bus carries at most one command per cycle and
-at most one per target word, so units need no command lists of their own, only
-the pipeline that brings a command to its word.
+starts of one word as separate entries until that cycle. Each command bus
+carries at most one command per cycle, so at most one per target word, and the
+window bus at most one start per sample. Units therefore need no command lists
+of their own, only the pipeline that brings a command to its word.
 
 Commands never arrive in or after the stop cycle. A unit that holds a command
 in the stop cycle for a word after the stop word discards it.
