@@ -132,7 +132,7 @@ async def test_eight_windows_together(dut):
     bench = SequencerBench(dut)
     schedule = Schedule()
     schedule.start(FIRST_PUSH)
-    tb = timebase(schedule, 400)
+    tb = timebase(schedule, 200 + 40 * bench.n_tones)
     # Push during the run, each group well ahead of its word
     cycle = FIRST_PUSH + 40
     for tone in range(bench.n_tones):
