@@ -750,8 +750,8 @@ module etq_seq_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) DRIVE || !cmd_r[KIND_WINDOW].valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !DRIVE || (window_start_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (window_start_r == '0) || i_stop || i_dispatch_enable);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(o_play_cmd.valid || (o_window_cmd.start != '0) || o_freq_cmd.valid || o_phase_cmd.valid ||
       o_wait_cmd.valid) || i_dispatch_enable);
