@@ -449,3 +449,34 @@ async def test_stop_flush(dut):
         delivered = [command.instr.arg for command in ref.commands if command.cycle > restart]
         assert delivered == [0, 1, 2], (case, delivered)
         assert not late_indices(ref)
+
+
+@cocotb.test()
+async def test_bound_against_issue_rules(dut):
+    """The rate bound names exactly the first late instruction that the issue rules give."""
+    rng = random.Random(3)
+    opcodes = [OP_WINDOW] * 5 + [OP_SET_FREQ, OP_SET_PHASE]
+    checked = 0
+    for trial in range(400):
+        used = set()
+        program = []
+        word = 0
+        size = rng.randrange(5, 40)
+        while len(program) < size:
+            word += rng.choice([0, 0, 0, 1, 1, 2])
+            opcode = rng.choice(opcodes)
+            offset = rng.randrange(8)
+            key = (word, opcode, offset if opcode == OP_WINDOW else 0)
+            if key not in used:
+                used.add(key)
+                program.append(Instr(sample(word, offset), opcode))
+        schedule, start = before_start([(0, program)], gap=rng.choice([2, 3, 5, 40]),
+                                       spacing=rng.choice([2, 4, 8]))
+        _, queues = run_reference(schedule, 1, 0, start + LEAD + word + 40)
+        lates = late_indices(queues[0])
+        assert len(queues[0].issues) == len(program)
+        named = bound_first_late([instr.word for instr in program])
+        assert (lates[0] if lates else None) == named, (trial, lates, named)
+        checked += named is not None
+    dut._log.info("bound and issue rules agree on 400 programs, %d of them with a late one",
+                  checked)
