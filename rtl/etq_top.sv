@@ -81,7 +81,6 @@ module etq_top
   logic            [     N_QUEUES-1:0]                       illegal;
 
   // Commands
-  etq_cmd_t        [      N_TONES-1:0]                       window_cmd;
   etq_cmd_t        [      N_TONES-1:0]                       tone_freq_cmd;
   etq_cmd_t        [      N_TONES-1:0]                       tone_phase_cmd;
   etq_cmd_t        [      N_DRIVE-1:0]                       play_cmd;
@@ -180,6 +179,7 @@ module etq_top
       .o_word      (word),
       .o_running   (running),
       .o_start     (run_start),
+      .o_preroll   (preroll),
       .o_stop      (run_stop),
       .o_stopping  (stopping),
       .o_idle      (idle),
@@ -202,7 +202,7 @@ module etq_top
       .i_clear          (queue_clear),
       .o_full           (queue_full),
       .o_level          (queue_level),
-      .o_window_cmd     (window_cmd),
+      .o_window_cmd     (window_starts),
       .o_tone_freq_cmd  (tone_freq_cmd),
       .o_tone_phase_cmd (tone_phase_cmd),
       .o_play_cmd       (play_cmd),
@@ -214,18 +214,6 @@ module etq_top
       .o_illegal        (illegal)
   );
 
-  // Spread each window command onto the start bus at its own sample
-  always_comb begin
-    for (int t = 0; t < N_TONES; t++) begin
-      window_starts[t] = '0;
-      window_starts[t].word = window_cmd[t].word;
-      window_starts[t].start[window_cmd[t].offset] = window_cmd[t].valid;
-      window_starts[t].len_m1[window_cmd[t].offset] = window_cmd[t].arg[WINDOW_LEN_W-1:0];
-    end
-  end
-
-  // The timebase does not report its pre-roll yet
-  assign preroll = 1'b0;
 
   // Readout lines
   for (genvar line = 0; line < N_LINES; line++) begin : g_line
@@ -331,7 +319,8 @@ module etq_top
       i_rst_n
   ) |-> (&o_adc_tready && &o_dac_tvalid));
 
-  // DAC silent outside a run
+  // DAC silent outside a run and in the pre-roll
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preroll |-> (dac_tdata == '0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !running |-> (dac_tdata == '0));
 
   // Run state exclusive
