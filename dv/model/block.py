@@ -273,7 +273,7 @@ class BlockModel:
                 if channel >= self.build.n_drive:
                     continue
                 for cycle in cycles:
-                    if run.running(cycle):
+                    if run.converting(cycle):
                         events.add(rm.ERR_DAC_STALL, cycle)
 
         # Values at the end, after every event has shown

@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 from . import regmap as rm
 from .player import ENV_SETTLE
 
+TIME_MASK = (1 << 64) - 1
+
 
 @dataclass
 class ReadExpectation:
@@ -88,14 +90,20 @@ class ReadModel:
         self.build = prediction.build
         self.regs = prediction.regs
         self.timebase = prediction.regs.timebase
+        # High words that the last TIME_LO read may have captured, zero from reset
+        self.captured = {0}
 
     def expect(self, addr, first, last):
+        """Expected data of one read. Call it for the reads in the order of their
+        responses, because TIME_HI returns what the last TIME_LO read captured."""
         regs = self.regs
         resp = regs.read_resp(addr)
         item = ReadExpectation(addr, resp, register_name(self.build, addr))
         if resp != rm.RESP_OKAY:
             item.values = {0}
             return item
+        if addr == rm.REG_TIME_LO:
+            self.captured = set()
         for cycle in range(first, last + 1):
             self._at(item, addr, cycle)
         return item
@@ -121,8 +129,10 @@ class ReadModel:
         elif addr == rm.REG_TIME_LO:
             self._time(item, cycle)
         elif addr == rm.REG_TIME_HI:
-            # Bits 63:32 of the sample counter stay zero for any run that a simulation reaches
-            item.values.add(0)
+            if self.captured is None:
+                item.unknown = True
+            else:
+                item.values |= self.captured
         elif rm.REG_COUNT_BASE <= addr < rm.REG_COUNT_BASE + 4 * rm.COUNTERS:
             item.ranges.append(prediction.counter_range((addr - rm.REG_COUNT_BASE) // 4, cycle))
         elif rm.REG_DISC_BASE <= addr < rm.REG_DISC_BASE + rm.DISC_STRIDE * rm.MAX_TONES:
@@ -149,12 +159,18 @@ class ReadModel:
     def _time(self, item, cycle):
         run = self.timebase.run_at(cycle)
         if run is None:
-            item.values.add(0)
+            count = 0
         elif run.running(cycle):
-            item.values.add((8 * (cycle - run.w0)) & 0xFFFFFFFF)
+            # The pre-roll reads 8W modulo 2^64 with W from -16 to -1
+            count = (8 * (cycle - run.w0)) & TIME_MASK
         else:
             # The specification gives W only while running and while idle
             item.unknown = True
+            self.captured = None
+            return
+        item.values.add(count & 0xFFFFFFFF)
+        if self.captured is not None:
+            self.captured.add(count >> 32)
 
     def _envelope(self, item, addr, cycle):
         channel, offset = divmod(addr - rm.REG_ENV_BASE, rm.ENV_STRIDE)

@@ -191,9 +191,12 @@ class ToneReadout:
             c, s = law.carrier(samples)
             record.i, record.q = (float(v) for v in _dsp().integrate_ideal(x, c, s))
             record.tol = float(_dsp().integral_tolerance(record.count))
+            # A commit accepted 16 cycles before the close word's ADC cycle or earlier is
+            # used, one accepted 32 cycles after it or later is not, and either set may
+            # judge the result in between
             close_cycle = run.cycle_of_word(record.close_word)
-            record.settings = regs.disc_live[tone].candidates(close_cycle - rm.DISC_COMMIT_WORDS,
-                                                              close_cycle + rm.DISC_COMMIT_WORDS - 1)
+            record.settings = regs.disc_live[tone].candidates(close_cycle - rm.DISC_COMMIT_SEEN,
+                                                              close_cycle + rm.DISC_COMMIT_UNSEEN - 1)
             for settings in record.settings:
                 states, leaks = outcome_options(record.i, record.q, record.tol, settings)
                 record.states |= states

@@ -213,7 +213,9 @@ class QueueModel:
             return Issue(self.queue, cycle, push_cycle, instr, "illegal", run=run)
         late = instr.word < word_now + rm.LEAD
         sample = (((word_now + rm.LEAD) << 3) | instr.offset) if late else instr.sample
-        key = (None if run is None else run.index, instr.opcode, sample >> 3)
+        # WINDOW is limited per sample, every other kind per word
+        slot = sample if instr.opcode == rm.OP_WINDOW else sample >> 3
+        key = (None if run is None else run.index, instr.opcode, slot)
         if key in used:
             return Issue(self.queue, cycle, push_cycle, instr, "dropped", late, sample, run)
         used.add(key)
@@ -242,7 +244,7 @@ class QueueModel:
         run = self.timebase.run_at(following)
         if run is None or not run.running(following):
             # Nothing is delivered while idle or draining, so a full pending list waits for the run
-            if instr.word > rm.LEAD + rm.AHEAD or len(pending) >= rm.PENDING_LIMIT:
+            if instr.word > rm.IDLE_WORD + rm.LEAD + rm.AHEAD or len(pending) >= rm.PENDING_LIMIT:
                 start = self.timebase.next_run_start(cycle)
                 target = max(target, start if start is not None else self.horizon + 1)
         else:

@@ -26,15 +26,17 @@ class AdcStimulus:
                                 else np.asarray(valid[line], dtype=bool))
 
     def word_valid(self, line, word):
+        """tvalid of the word of W = word. The pre-roll's words (W < 0) are ignored
+        by the block and offered as valid zeros."""
         flags = self.valid[line]
-        return True if word >= len(flags) else bool(flags[word])
+        return True if word < 0 or word >= len(flags) else bool(flags[word])
 
     def port_word(self, line, word):
         """Samples presented at the port in the cycle that reads W = word."""
         data = self.samples[line]
         base = word * SAMPLES_PER_WORD
         out = np.zeros(SAMPLES_PER_WORD, dtype=np.int64)
-        if base < len(data):
+        if 0 <= base < len(data):
             chunk = data[base:base + SAMPLES_PER_WORD]
             out[:len(chunk)] = chunk
         return out

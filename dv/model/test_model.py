@@ -30,17 +30,35 @@ def test_idle_issue_and_pending_limit():
     s = Script(rm.LARGE)
     envelope(s, 0)
     s.waveform(0, 0, 0, 4)
+    for word in range(0, 11):
+        s.push_drive(0, rm.play(8 * word, 0))
+    s.wait(20)
+    s.start()
+    p, _ = predict(s)
+    run = p.runs[0]
+    got = issues(p, DRIVE0)
+    # While idle W(c) is -16, so words 0 to 8 issue and fill the nine pending places
+    assert [i.cycle < run.first for i in got] == [True] * 9 + [False] * 2
+    # Word 0 reaches its unit at W = -15, in the second pre-roll cycle, which frees a place for word 9
+    assert got[9].cycle == run.first + 1 == run.w0 - 15
+    assert got[10].cycle == run.w0 - 14
+    assert not any(i.late for i in got)
+    assert [start.sample for start in p.players[(0, 0)].starts] == [8 * w for w in range(11)]
+
+
+def test_pre_roll_issue_from_word_sixteen():
+    s = Script(rm.LARGE)
+    envelope(s, 0)
+    s.waveform(0, 0, 0, 4)
     for word in range(16, 27):
         s.push_drive(0, rm.play(8 * word, 0))
     s.wait(20)
     s.start()
     p, _ = predict(s)
-    w0 = p.runs[0].w0
+    run = p.runs[0]
     got = issues(p, DRIVE0)
-    assert [i.cycle < w0 for i in got] == [True] * 9 + [False] * 2
-    # Word 16 reaches its unit at W = 1, which frees one slot for word 25
-    assert got[9].cycle == w0 + 1
-    assert got[10].cycle == w0 + 2
+    # Word 16 is within LEAD + AHEAD from W = -8 on, word 16 is delivered at W = 1
+    assert [i.cycle - run.w0 for i in got] == list(range(-8, 1)) + [1, 2]
     assert not any(i.late for i in got)
 
 
@@ -230,7 +248,8 @@ def test_stop_then_held_start():
     stop_accept = writes[1][0]
     assert len(p.runs) == 2
     assert p.runs[0].stop_cycle == stop_accept + 2
-    assert p.runs[1].held and p.runs[1].w0 == stop_accept + 67
+    # The held START's pre-roll begins when the drain ends
+    assert p.runs[1].held and p.runs[1].first == stop_accept + 67 and p.runs[1].w0 == stop_accept + 83
 
 
 def test_stop_flushes_and_keeps_later_pushes():
@@ -241,12 +260,13 @@ def test_stop_flushes_and_keeps_later_pushes():
     s.start()
     s.wait(100)
     s.stop()
-    s.push_drive(0, rm.play(8 * 20, 0))
+    s.push_drive(0, rm.play(8 * 5, 0))
     s.wait(100)
     s.start()
     p, writes = predict(s)
     assert [d.reason for d in p.queues[DRIVE0].discards] == ["stop"]
-    # The push lands in the drain and issues there, for the next run
+    # The push lands in the drain and issues there for the next run, because word 5
+    # is within LEAD + AHEAD of the W = -16 that the drain counts as
     (issue,) = issues(p, DRIVE0)
     push_cycle = writes[-2][0]
     assert p.runs[0].stopping(push_cycle + 4)
@@ -263,7 +283,7 @@ def test_table_commit_near_evaluation():
     s.push_drive(0, rm.wait_branch(8 * 40, 1, 0, 63, 100))
     s.start()
     writes = s.timed()
-    w0 = writes[-1][0] + 2
+    w0 = writes[-1][0] + rm.START_TO_WORD0
     change = Script(rm.LARGE)
     change.entry(3, 1, 1, {})
     n = np.arange(8 * 2000)
@@ -311,7 +331,7 @@ def test_discriminator_commit_window():
     s.discriminator(0, coef_a=1, thr0=0, thr1=1 << 46)
     s.start()
     writes = s.timed()
-    w0 = writes[-1][0] + 2
+    w0 = writes[-1][0] + rm.START_TO_WORD0
     change = Script(rm.LARGE)
     change.discriminator(0, coef_a=-1, thr0=0, thr1=1 << 46)
     # COMMIT accepted in word 110: windows closing at 37 and 207 are settled, 107 is not
@@ -350,7 +370,7 @@ def test_waveform_write_near_start():
     s.push_drive(0, rm.play(8 * 40, 0))
     s.start()
     writes = s.timed()
-    w0 = writes[-1][0] + 2
+    w0 = writes[-1][0] + rm.START_TO_WORD0
     used = (w0 + 40 - 13, rm.wave_addr(0, 0), rm.wave_word(1, 8))
     unused = (w0 + 40 - 12, rm.wave_addr(0, 0), rm.wave_word(1, 8))
     p = BlockModel(rm.LARGE, writes + [used], AdcStimulus(2), 1000).predict()
@@ -396,30 +416,41 @@ def test_issue_in_drain_for_the_held_run():
     s.wait(100)
     s.stop()
     s.start()
-    for word in range(16, 19):
+    for word in range(0, 3):
         s.push_drive(0, rm.play(8 * word, 0))
     p, writes = predict(s)
     first, second = p.runs
-    assert second.held and second.w0 == first.stop_accept + 67
+    assert second.held and second.w0 == first.stop_accept + 83
     got = issues(p, DRIVE0)
     assert [i.cycle for i in got] == [w[0] + 4 for w in writes[-9::4]]
     assert all(first.stopping(i.cycle) and i.run is second and not i.late for i in got)
-    assert [start.sample for start in p.players[(1, 0)].starts] == [8 * w for w in range(16, 19)]
+    assert [start.sample for start in p.players[(1, 0)].starts] == [8 * w for w in range(0, 3)]
 
 
-def test_late_in_idle_takes_word_sixteen():
+def test_on_time_in_idle_and_late_in_pre_roll():
     s = Script(rm.LARGE)
     envelope(s, 0)
     s.waveform(0, 0, 0, 4)
-    s.push_drive(0, rm.play(8 * 3 + 5, 0))
-    s.push_drive(0, rm.play(8 * 16 + 1, 0))
+    s.push_drive(0, rm.play(8 * 0 + 5, 0))
+    s.push_drive(0, rm.play(8 * 14 + 1, 0))
     s.start()
-    p, _ = predict(s)
-    late, dropped = issues(p, DRIVE0)
-    assert late.late and late.sample == 8 * 16 + 5 and late.status == "command"
-    # The second PLAY for word 16 is dropped with ILLEGAL
-    assert dropped.status == "dropped" and not dropped.late
-    assert p.counters[rm.COUNT_LATE] == (1, 1) and p.counters[rm.COUNT_ILLEGAL] == (1, 1)
+    s.push_drive(0, rm.play(8 * 2 + 3, 0))
+    s.push_drive(0, rm.play(8 * 3 + 6, 0))
+    p, writes = predict(s)
+    run = p.runs[0]
+    early, ahead, dropped, late = issues(p, DRIVE0)
+    assert early.cycle < run.first and not early.late and early.sample == 5
+    # Word 14 comes within LEAD + AHEAD at W = -10
+    assert ahead.cycle - run.w0 == -10 and not ahead.late
+    # Pushed in the pre-roll, the PLAY on word 2 issues four cycles after PUSH3 at W = -2,
+    # is late for word 14 and is dropped there with ILLEGAL as well
+    assert dropped.cycle == writes[-5][0] + 4 and dropped.cycle - run.w0 == -2
+    assert dropped.late and dropped.status == "dropped" and dropped.sample == 8 * 14 + 3
+    # The last one issues while running and moves to W + 16 at its own offset
+    word = late.cycle - run.w0
+    assert word > 0 and late.late and late.status == "command" and late.sample == 8 * (word + 16) + 6
+    assert p.counters[rm.COUNT_LATE] == (2, 2) and p.counters[rm.COUNT_ILLEGAL] == (1, 1)
+    assert [start.sample for start in p.players[(0, 0)].starts] == [5, 8 * 14 + 1, 8 * (word + 16) + 6]
 
 
 def test_push_staging_kept_and_cleared():
@@ -500,7 +531,7 @@ def test_status_and_held_start():
     assert timebase.status(held + 1) == rm.STATUS_STOPPING | rm.STATUS_START_HELD
     assert timebase.status(stop + 66) == rm.STATUS_STOPPING | rm.STATUS_START_HELD
     assert timebase.status(stop + 67) == rm.STATUS_RUNNING
-    assert second.w0 == stop + 67 and len(p.runs) == 2
+    assert second.first == stop + 67 and second.w0 == stop + 83 and len(p.runs) == 2
 
 
 def test_collisions_count_per_channel_and_word():
@@ -576,8 +607,15 @@ def test_read_values():
     assert one(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + 3, rm.QUEUE_LEVEL), push) == 0
     assert one(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + 3, rm.QUEUE_LEVEL), push + 1) == 1
     assert one(rm.REG_STATUS, start + 1) == 0 and one(rm.REG_STATUS, start + 2) == rm.STATUS_RUNNING
-    assert one(rm.REG_TIME_LO, start + 12) == 80
-    assert model.expect(rm.REG_TIME_LO, start + 2, start + 4).values == {0, 8, 16}
+    # TIME reads 8W modulo 2^64 in the pre-roll, and TIME_HI returns the captured high word
+    assert one(rm.REG_TIME_HI, start) == 0
+    assert one(rm.REG_TIME_LO, start + 1) == 0
+    assert one(rm.REG_TIME_LO, start + 12) == (-48) & 0xFFFFFFFF
+    assert one(rm.REG_TIME_HI, start + 14) == 0xFFFFFFFF
+    assert model.expect(rm.REG_TIME_LO, start + 17, start + 19).values == {(-8) & 0xFFFFFFFF, 0, 8}
+    assert model.expect(rm.REG_TIME_HI, start + 20, start + 20).values == {0, 0xFFFFFFFF}
+    assert one(rm.REG_TIME_LO, start + 30) == 96
+    assert one(rm.REG_TIME_HI, start + 12) == 0
     unmapped = model.expect(rm.disc_addr(4, rm.DISC_SHIFT), start, start)
     assert unmapped.resp == rm.RESP_SLVERR and unmapped.values == {0}
     assert model.expect(rm.REG_CTRL + 2, start, start).resp == rm.RESP_SLVERR

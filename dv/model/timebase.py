@@ -2,25 +2,33 @@
 
 from dataclasses import dataclass, field
 
-from .regmap import (CTRL_START, CTRL_STOP, START_TO_WORD0, STATUS_RUNNING, STATUS_START_HELD,
-                     STATUS_STOPPING, STOP_DRAIN)
+from .regmap import (CTRL_START, CTRL_STOP, IDLE_WORD, PREROLL, START_TO_PREROLL, STATUS_RUNNING,
+                     STATUS_START_HELD, STATUS_STOPPING, STOP_DRAIN, STOP_TO_STOP_CYCLE)
 
 
 @dataclass
 class Run:
+    """One run. `first` is the first pre-roll cycle (W = -16) and `w0` the cycle
+    in which W reads 0."""
+
     index: int
     start_accept: int
-    w0: int
+    first: int
     held: bool = False
     stop_accept: int | None = None
     notes: list = field(default_factory=list)
 
     @property
+    def w0(self):
+        return self.first + PREROLL
+
+    @property
     def stop_cycle(self):
-        return None if self.stop_accept is None else self.stop_accept + START_TO_WORD0
+        return None if self.stop_accept is None else self.stop_accept + STOP_TO_STOP_CYCLE
 
     @property
     def stop_word(self):
+        """W in the stop cycle, negative for a STOP that lands in the pre-roll."""
         return None if self.stop_accept is None else self.stop_cycle - self.w0
 
     @property
@@ -35,7 +43,15 @@ class Run:
         return self.w0 + word
 
     def running(self, cycle):
-        return cycle >= self.w0 and (self.stop_cycle is None or cycle <= self.stop_cycle)
+        """RUNNING: from the first pre-roll cycle to the stop cycle."""
+        return cycle >= self.first and (self.stop_cycle is None or cycle <= self.stop_cycle)
+
+    def prerolling(self, cycle):
+        return self.running(cycle) and cycle < self.w0
+
+    def converting(self, cycle):
+        """Running cycles from W = 0 on, the ones counted against the converter ports."""
+        return self.running(cycle) and cycle >= self.w0
 
     def stopping(self, cycle):
         return self.stop_cycle is not None and self.stop_cycle < cycle <= self.drain_end
@@ -66,12 +82,12 @@ class Timebase:
             return
         if not value & CTRL_START:
             return
-        if self.runs and self.runs[-1].w0 > cycle:
+        if self.runs and self.runs[-1].first > cycle:
             self.notes.append(f"START in cycle {cycle} while a start is pending or held is ignored")
             return
         run = self.run_at(cycle)
         if run is None:
-            self.runs.append(Run(len(self.runs), cycle, cycle + START_TO_WORD0))
+            self.runs.append(Run(len(self.runs), cycle, cycle + START_TO_PREROLL))
         elif run.stop_accept is None:
             self.notes.append(f"START in cycle {cycle} while running is ignored")
         else:
@@ -79,7 +95,7 @@ class Timebase:
             self.runs.append(Run(len(self.runs), cycle, run.idle_from, held=True))
 
     def run_at(self, cycle):
-        """Run that is running or draining in this cycle."""
+        """Run that is running (pre-roll included) or draining in this cycle."""
         for run in reversed(self.runs):
             if run.active(cycle):
                 return run
@@ -92,7 +108,7 @@ class Timebase:
         return "running" if run.running(cycle) else "stopping"
 
     def word(self, cycle):
-        """W as read in this cycle, zero while idle."""
+        """W as read in this cycle: zero while idle, negative in the pre-roll."""
         run = self.run_at(cycle)
         return 0 if run is None else cycle - run.w0
 
@@ -103,14 +119,14 @@ class Timebase:
         if run is not None and run.running(cycle):
             return run
         for run in self.runs:
-            if run.w0 > cycle:
+            if run.first > cycle:
                 return run
         return None
 
     def running_word(self, cycle):
-        """W(c) of the issue rules: W while running, 0 while idle or draining."""
+        """W(c) of the issue rules: W while running, -16 while idle or draining."""
         run = self.run_at(cycle)
-        return cycle - run.w0 if run is not None and run.running(cycle) else 0
+        return cycle - run.w0 if run is not None and run.running(cycle) else IDLE_WORD
 
     def status(self, cycle):
         """STATUS as held in this cycle: RUNNING, STOPPING and START_HELD."""
@@ -119,12 +135,13 @@ class Timebase:
         if run is not None:
             value |= STATUS_RUNNING if run.running(cycle) else STATUS_STOPPING
         for held in self.runs:
-            if held.held and held.start_accept < cycle < held.w0:
+            if held.held and held.start_accept < cycle < held.first:
                 value |= STATUS_START_HELD
         return value
 
     def next_run_start(self, cycle):
+        """First pre-roll cycle of the next run, from which commands are delivered."""
         for run in self.runs:
-            if run.w0 > cycle:
-                return run.w0
+            if run.first > cycle:
+                return run.first
         return None
