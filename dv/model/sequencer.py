@@ -258,3 +258,38 @@ class QueueModel:
 class _Head:
     push_cycle: int
     instr: rm.Instruction
+
+
+def rate_excess(words):
+    """Largest count less length over runs of consecutive words ending at each
+    instruction's word, for a time-ordered list of instruction words. The
+    instructions are all on time while it stays at most RATE_RESERVE."""
+    excess = []
+    last_word = None
+    carried = -1
+    count = 0
+    for word in words:
+        if last_word is not None and word < last_word:
+            raise ValueError("the rate bound applies to instructions in time order")
+        if word != last_word:
+            before = -1 if last_word is None else max(-1, carried - (word - last_word - 1))
+            base = max(0, before)
+            count = 0
+            last_word = word
+        else:
+            base = max(0, before)
+        count += 1
+        carried = count - 1 + base
+        excess.append(carried)
+    return excess
+
+
+def first_late(words):
+    """Index of the first instruction that the rate bound makes late, or None.
+
+    It is the first one that, with the instructions before it, makes k + 9 in k
+    consecutive words ending at its own word."""
+    for index, excess in enumerate(rate_excess(words)):
+        if excess > rm.RATE_RESERVE:
+            return index
+    return None

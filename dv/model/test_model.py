@@ -7,6 +7,7 @@ from . import regmap as rm
 from .block import BlockModel
 from .registers import ModelAmbiguity
 from .script import Script
+from .sequencer import first_late
 from .stimulus import AdcStimulus
 
 DRIVE0 = rm.DRIVE_QUEUE_FIRST
@@ -619,3 +620,230 @@ def test_read_values():
     unmapped = model.expect(rm.disc_addr(4, rm.DISC_SHIFT), start, start)
     assert unmapped.resp == rm.RESP_SLVERR and unmapped.values == {0}
     assert model.expect(rm.REG_CTRL + 2, start, start).resp == rm.RESP_SLVERR
+
+
+def rate_program(rng):
+    """Time-ordered tone program of windows and retunes on distinct slots."""
+    sample = 8 * int(rng.integers(0, 30)) + int(rng.integers(8))
+    taken = set()
+    program = []
+    for _ in range(int(rng.integers(5, 60))):
+        sample += int(rng.choice([0, 1, 1, 1, 2, 3, 8, 20]))
+        kind = str(rng.choice(["window", "window", "window", "freq", "phase"]))
+        slot = (kind, sample if kind == "window" else sample >> 3)
+        if slot in taken:
+            continue
+        taken.add(slot)
+        program.append({"window": rm.window(sample, 1), "freq": rm.set_freq(sample, 5),
+                        "phase": rm.set_phase(sample, 7)}[kind])
+    return program
+
+
+def test_rate_bound_matches_the_issue_rules():
+    # The specification's closed rule and the cycle-by-cycle issue rules name the same first late one
+    compared = lates = 0
+    for seed in range(150):
+        rng = np.random.default_rng(seed)
+        program = rate_program(rng)
+        s = Script(rm.LARGE)
+        for instr in program:
+            s.push_tone(0, instr)
+        s.wait(int(rng.integers(0, 50)))
+        s.start()
+        writes = s.timed(spacing=int(rng.choice([2, 3])))
+        p = BlockModel(rm.LARGE, writes, AdcStimulus(2), writes[-1][0] + 3000).predict()
+        got = next((k for k, issue in enumerate(issues(p, 0)) if issue.late), None)
+        assert got == first_late([instr.word for instr in program]), seed
+        compared += 1
+        lates += got is not None
+    assert compared == 150 and 20 < lates < 130
+
+
+def test_rate_bound_examples():
+    assert first_late([0] * 9) is None and first_late([0] * 10) == 9
+    assert first_late([0] * 8 + [1] * 2) is None and first_late([0] * 8 + [1] * 3) == 10
+    # Seventeen 4-sample windows back to back fit in nine words, the eighteenth does not
+    assert first_late([(4 * k) >> 3 for k in range(17)]) is None
+    assert first_late([(4 * k) >> 3 for k in range(18)]) == 17
+    # Windows of eight samples follow each other without end
+    assert first_late(list(range(1000))) is None
+    # A gap of k words gives back k places
+    assert first_late([0] * 9 + [3] * 3) is None and first_late([0] * 9 + [3] * 4) == 12
+
+
+def tone_script(instructions, build=rm.LARGE, start=True):
+    s = Script(build)
+    s.discriminator(0, shift=0, coef_a=1, thr0=0, thr1=1 << 46)
+    for instr in instructions:
+        s.push_tone(0, instr)
+    s.wait(20)
+    if start:
+        s.start()
+    return s
+
+
+def test_reserve_on_word_zero():
+    # Nine instructions on word 0 are on time, the tenth is late and moves to word 1
+    program = [rm.set_freq(0, 5), rm.set_phase(0, 9)] + [rm.window(k, 1) for k in range(8)]
+    p, _ = predict(tone_script(program))
+    run = p.runs[0]
+    got = issues(p, 0)
+    assert [i.late for i in got] == [False] * 9 + [True]
+    assert got[9].cycle == run.first + 1 and got[9].sample == 8 + 7
+    assert [(r.start, r.close) for r in p.records[0]] == [(k, k) for k in range(7)] + [(15, 15)]
+
+    # Ten one-sample windows on samples 0 to 9 are on time, the eleventh moves to word 2
+    p, _ = predict(tone_script([rm.window(k, 1) for k in range(11)]))
+    got = issues(p, 0)
+    assert [i.late for i in got] == [False] * 10 + [True]
+    assert got[10].cycle == p.runs[0].w0 - 14 and got[10].sample == 16 + 2
+    assert [r.seq for r in p.records[0]] == list(range(11))
+    assert p.counters[rm.COUNT_LATE] == (1, 1)
+
+
+def constant_adc(levels, build=rm.LARGE):
+    """ADC line 0 holding a level per sample, zero past the list."""
+    return AdcStimulus(build.n_lines, {0: np.array(levels, dtype=np.int64)})
+
+
+def test_window_starts_on_every_sample_of_a_word():
+    levels = np.arange(1, 8 * 120 + 1) * 10
+    program = [rm.window(800, 4), rm.window(804, 4)] + [rm.window(824 + k, 1) for k in range(8)]
+    program.append(rm.window(827, 1))
+    p, _ = predict(tone_script(program), constant_adc(levels))
+    records = p.records[0]
+    assert [(r.start, r.close, r.seq) for r in records] == \
+        [(800, 803, 0), (804, 807, 1)] + [(824 + k, 824 + k, 2 + k) for k in range(8)]
+    # F = 0 gives C = 32767 and S = 0, so I is the window's sum times 32767
+    for record in records:
+        assert record.i == 32767 * int(levels[record.start:record.close + 1].sum()) and record.q == 0
+        assert not record.truncated and not record.aborted
+    # A second WINDOW on sample 827 is dropped with ILLEGAL and gives no result
+    assert issues(p, 0)[-1].status == "dropped"
+    assert p.counters[rm.COUNT_ILLEGAL] == (1, 1) and p.counters[rm.COUNT_OVERLAP] == (0, 0)
+
+
+def test_carried_window_and_truncation_inside_a_word():
+    levels = np.full(8 * 120, 1000)
+    program = [rm.window(790, 11)] + [rm.window(801 + k, 1) for k in range(7)]
+    program += [rm.window(808, 6), rm.window(811, 2), rm.window(813, 3)]
+    p, _ = predict(tone_script(program), constant_adc(levels))
+    records = p.records[0]
+    assert [(r.start, r.close) for r in records] == \
+        [(790, 800)] + [(801 + k, 801 + k) for k in range(7)] + [(808, 810), (811, 812), (813, 815)]
+    assert [r.truncated for r in records] == [False] * 8 + [True, False, False]
+    assert records[0].i == 11 * 1000 * 32767 and records[8].i == 3 * 1000 * 32767
+    assert p.counters[rm.COUNT_OVERLAP] == (1, 1)
+
+
+def test_stop_in_the_pre_roll():
+    s = Script(rm.LARGE)
+    envelope(s, 0)
+    s.waveform(0, 0, 0, 8)
+    s.push_drive(0, rm.set_phase(0, 1 << 30))
+    s.push_drive(0, rm.play(0, 0))
+    s.push_tone(0, rm.window(0, 8))
+    s.wait(10)
+    s.start()
+    s.stop()
+    s.wait(100)
+    s.push_drive(0, rm.play(3, 0))
+    s.push_tone(0, rm.window(5, 2))
+    s.wait(10)
+    s.start()
+    writes = s.timed()
+    start, stop = [w[0] for w in writes if w[1] == rm.REG_CTRL][:2]
+    stall = {0: list(range(start + 2, start + 30))}
+    p = BlockModel(rm.LARGE, writes, AdcStimulus(2), writes[-1][0] + 500, dac_stall=stall).predict()
+    first, second = p.runs
+    assert first.first == start + 2 and first.stop_cycle == stop + 2 and first.stop_word == stop + 2 - first.w0 < 0
+    timebase = p.regs.timebase
+    assert timebase.status(start + 2) == rm.STATUS_RUNNING and timebase.status(stop + 3) == rm.STATUS_STOPPING
+    # Nothing of the first run takes effect, and the next run is normal
+    assert [r.run for r in p.records[0]] == [1] and p.records[0][0].start == 5
+    assert (0, 0) not in p.players and [st.sample for st in p.players[(1, 0)].starts] == [3]
+    assert all(np.isnan(p.dac_word(0, c)).all() for c in range(start, second.first))
+    # Pre-roll cycles are not counted against the converter ports
+    assert p.counters[rm.COUNT_DAC_STALL] == (0, 0)
+
+
+def test_converter_counts_start_at_word_zero():
+    s = Script(rm.LARGE)
+    s.start()
+    writes = s.timed()
+    start = writes[-1][0]
+    w0 = start + rm.START_TO_WORD0
+    valid = np.ones(10, dtype=bool)
+    valid[[0, 3]] = False
+    adc = AdcStimulus(2, {0: np.zeros(80)}, {0: valid})
+    stall = {1: [w0 - 1, w0, w0 + 5], 2: [start + 5]}
+    p = BlockModel(rm.LARGE, writes, adc, w0 + 200, dac_stall=stall).predict()
+    assert p.counters[rm.COUNT_DAC_STALL] == (2, 2) and p.counters[rm.COUNT_ADC_GAP] == (2, 2)
+    # DAC words are zero in the pre-roll
+    assert all(np.isnan(p.dac_word(0, c)).all() for c in range(start + 2, w0))
+
+
+def test_settings_commit_window():
+    levels = np.full(8 * 400, 1000)
+    s = tone_script([rm.window(8 * 100 + 3, 5)])
+    writes = s.timed()
+    w0 = writes[-1][0] + rm.START_TO_WORD0
+    close = w0 + 100
+    change = Script(rm.LARGE)
+    change.discriminator(0, shift=0, coef_a=-1, thr0=0, thr1=1 << 46)
+    expected = {close - 40: {0}, close - 16: {0}, close - 15: {0, 1}, close + 31: {0, 1},
+                close + 32: {1}, close + 60: {1}}
+    for commit, states in expected.items():
+        timed = change.timed(spacing=2)
+        shift = commit - timed[-1][0]
+        late = [(c + shift, a, d) for c, a, d in timed]
+        p = BlockModel(rm.LARGE, writes + late, constant_adc(levels), w0 + 400).predict()
+        (record,) = p.records[0]
+        assert record.states == states, commit - close
+
+
+def wait_in_burst_scenario(arm_sample):
+    """Tone 0 closes windows at 801, 803 and 805 with states 1, 0, 1, then one at 823
+    with state 0. Channel 0 waits on tone 0 and entry 0 starts channel 1 on state 1."""
+    levels = np.zeros(8 * 300, dtype=np.int64)
+    levels[800:802] = 1000
+    levels[802:804] = -1000
+    levels[804:806] = 1000
+    levels[816:824] = -1000
+    s = Script(rm.LARGE)
+    envelope(s, 1)
+    s.waveform(1, 0, 0, 8)
+    s.discriminator(0, shift=0, coef_a=1, thr0=0, thr1=1 << 46)
+    s.entry(0, 1, 1, {1: 0})
+    for start, length in ((800, 2), (802, 2), (804, 2), (816, 8)):
+        s.push_tone(0, rm.window(start, length))
+    s.push_drive(0, rm.wait_branch(arm_sample, 1, 0, 0, 50))
+    s.start()
+    return predict(s, constant_adc(levels), horizon=2000)
+
+
+def test_wait_on_several_closes_in_its_word():
+    # Before and between the closes the wait is satisfied in word 100 by the last close (state 1)
+    for arm_sample in (800, 803, 805):
+        p, _ = wait_in_burst_scenario(arm_sample)
+        (arm,) = p.arms
+        assert arm.satisfied_word == 100 and arm.result_vector & 1 == 1 and arm.taken, arm_sample
+        assert arm.resume_cycle == p.runs[0].w0 + 120 and arm.starts == [(1, 0, 132)]
+    # After the last close of the word the next result decides (state 0, not taken)
+    p, _ = wait_in_burst_scenario(806)
+    (arm,) = p.arms
+    assert arm.satisfied_word == 102 and arm.result_vector & 1 == 0 and not arm.taken and not arm.timed_out
+
+
+def test_stop_in_a_burst():
+    program = [rm.window(8 * 60 + k, 1) for k in range(6)] + [rm.window(8 * 60 + 6, 10), rm.window(8 * 62, 4)]
+    s = tone_script(program)
+    writes = s.timed()
+    w0 = writes[-1][0] + rm.START_TO_WORD0
+    # STOP accepted two cycles before W = 60 makes word 60 the stop word
+    stop = (w0 + 58, rm.REG_CTRL, rm.CTRL_STOP)
+    p = BlockModel(rm.LARGE, writes + [stop], AdcStimulus(2), w0 + 400).predict()
+    assert p.runs[0].stop_word == 60
+    records = p.records[0]
+    assert [(r.start, r.close, r.aborted) for r in records] == \
+        [(480 + k, 480 + k, False) for k in range(6)] + [(486, 487, True)]
