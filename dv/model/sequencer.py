@@ -260,28 +260,40 @@ class _Head:
     instr: rm.Instruction
 
 
-def rate_excess(words):
-    """Largest count less length over runs of consecutive words ending at each
-    instruction's word, for a time-ordered list of instruction words. The
-    instructions are all on time while it stays at most RATE_RESERVE."""
-    excess = []
-    last_word = None
-    carried = -1
-    count = 0
-    for word in words:
-        if last_word is not None and word < last_word:
+class RateTracker:
+    """Keeps the rate bound over a time-ordered program as it grows.
+
+    `excess` is the largest count less length over the runs of consecutive
+    words ending at the last word, and the program is on time while it stays
+    at most RATE_RESERVE."""
+
+    def __init__(self):
+        self.word = None
+        self.excess = -1
+        self.base = 0
+
+    def excess_if(self, word, count=1):
+        """Excess at `word` after adding `count` instructions there."""
+        if self.word is not None and word < self.word:
             raise ValueError("the rate bound applies to instructions in time order")
-        if word != last_word:
-            before = -1 if last_word is None else max(-1, carried - (word - last_word - 1))
-            base = max(0, before)
-            count = 0
-            last_word = word
-        else:
-            base = max(0, before)
-        count += 1
-        carried = count - 1 + base
-        excess.append(carried)
-    return excess
+        if word == self.word:
+            return self.excess + count
+        before = -1 if self.word is None else max(-1, self.excess - (word - self.word - 1))
+        return count - 1 + max(0, before)
+
+    def fits(self, word, count=1):
+        return self.excess_if(word, count) <= rm.RATE_RESERVE
+
+    def add(self, word, count=1):
+        self.excess = self.excess_if(word, count)
+        self.word = word
+        return self.excess
+
+
+def rate_excess(words):
+    """Excess after each instruction of a time-ordered list of instruction words."""
+    tracker = RateTracker()
+    return [tracker.add(word) for word in words]
 
 
 def first_late(words):

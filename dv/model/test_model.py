@@ -8,7 +8,7 @@ from .block import BlockModel
 from .registers import ModelAmbiguity
 from .script import Script
 from .sequencer import first_late
-from .stimulus import AdcStimulus
+from .stimulus import AdcStimulus, ToneTrain
 
 DRIVE0 = rm.DRIVE_QUEUE_FIRST
 
@@ -847,3 +847,16 @@ def test_stop_in_a_burst():
     records = p.records[0]
     assert [(r.start, r.close, r.aborted) for r in records] == \
         [(480 + k, 480 + k, False) for k in range(6)] + [(486, 487, True)]
+
+
+def test_tone_train_keeps_the_rate_bound():
+    for seed in range(4):
+        rng = np.random.default_rng(seed)
+        train = ToneTrain(rng, longest=300, long_share=0.05, gap_share=0.1, retune_share=0.15).fill(120)
+        assert train.windows[0][0] == 0
+        assert train.lengths()[:16] == list(range(1, 17)) and train.starts_per_word() >= 3
+        assert first_late([instr.word for instr in train.instructions]) is None
+        s = tone_script(train.instructions)
+        p, _ = predict(s, horizon=s.timed()[-1][0] + 8000)
+        assert not any(issue.late or issue.status != "command" for issue in issues(p, 0))
+        assert [(r.start, r.count) for r in p.records[0]] == train.windows
