@@ -7,7 +7,7 @@ from . import regmap as rm
 from .block import BlockModel
 from .registers import ModelAmbiguity
 from .script import Script
-from .sequencer import first_late
+from .sequencer import first_late, rate_excess
 from .stimulus import AdcStimulus, ToneTrain
 
 DRIVE0 = rm.DRIVE_QUEUE_FIRST
@@ -860,3 +860,7 @@ def test_tone_train_keeps_the_rate_bound():
         p, _ = predict(s, horizon=s.timed()[-1][0] + 8000)
         assert not any(issue.late or issue.status != "command" for issue in issues(p, 0))
         assert [(r.start, r.count) for r in p.records[0]] == train.windows
+        # An on-time tone closes at most eight windows in a word and k + 9 in k words
+        closes = [r.close_word for r in p.records[0]]
+        per_word = np.bincount(closes)
+        assert per_word.max() <= 8 and max(rate_excess(closes)) <= rm.RATE_RESERVE + 1

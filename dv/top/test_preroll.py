@@ -59,7 +59,7 @@ def load_channel(s, rng, channel, waves=4):
                        np.round(magnitude * np.sin(phase)).astype(int).tolist()))
     s.envelope(channel, samples)
     for wave in range(waves):
-        s.waveform(channel, wave, wave, 16 + 8 * wave)
+        s.waveform(channel, wave, wave, 16)
 
 
 def window_integrals(adc, tone, freq_cmds, phase_cmds, windows):
