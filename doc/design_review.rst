@@ -6,7 +6,9 @@ operations that meet on the same state, full queues, errors and resets in
 mid-operation, and the latency and width budgets. A second round of cases came
 from reading the plan and the requirements again. Each case below held for the
 plan as first written. A third round worked cases through the specification
-itself, after the plan's fixes were written into it. The table gives the fix
+itself, after the plan's fixes were written into it. A fourth round worked
+cases through the change to several window starts per word and the pre-roll,
+which gave the last five rows. The table gives the fix
 that the specification and the design carry now and the test that covers it,
 or "no test yet". Test names are module and test case under ``dv/``.
 
@@ -173,3 +175,60 @@ or "no test yet". Test names are module and test case under ``dv/``.
        it.
      - The top-level feedback and readout tests check their settings against
        the band
+   * - Two 4-sample windows at samples 800 and 804 on one tone: the second
+       start was dropped with ILLEGAL and gave no result, though windows of
+       any length may follow each other back to back.
+     - Serious
+     - Up to eight window starts per tone and word, one per sample. A second
+       WINDOW on one sample is dropped with ILLEGAL. The word's last close
+       feeds the branch unit and every record leaves in window order.
+     - ``test_windows_short`` (``test_four_sample_windows_800_804``,
+       ``test_one_sample_windows_on_word_zero``,
+       ``test_carried_window_then_seven``, ``test_truncation_inside_a_word``,
+       ``test_wait_on_a_burst_of_closes``, ``test_stop_in_a_burst``) and the
+       model checks ``test_window_starts_on_every_sample_of_a_word``,
+       ``test_carried_window_and_truncation_inside_a_word`` and
+       ``test_wait_on_several_closes_in_its_word``
+   * - One-sample windows on 16 consecutive samples: a queue issues one
+       instruction per cycle with nine in reserve, so the eleventh window was
+       late and landed two words later.
+     - Serious
+     - The specification states the rate bound (no ``k`` consecutive words
+       hold more than ``k + 8`` instructions of a queue) and names the first
+       late instruction. The model and its window train generator keep to it.
+     - ``test_windows_short`` (``test_longest_burst_at_the_bound``,
+       ``test_every_length_at_the_rate_bound``),
+       ``test_preroll.test_full_reserve_on_word_zero`` and the model check
+       ``test_rate_bound_matches_the_issue_rules``, which compares the bound
+       with the issue rules on 150 random programs
+   * - A settings COMMIT while closes wait for the serial discriminator: a
+       close could be judged by a set committed after its close word, outside
+       the commit window.
+     - Minor
+     - The commit window is widened. A result whose close word's ADC word was
+       accepted 32 cycles or more before the COMMIT uses the old set, and one
+       accepted 16 cycles or more after it uses the new set.
+     - ``test_windows_short.test_commit_around_a_burst`` (a COMMIT at every
+       offset from 20 cycles before to 36 cycles after a burst of eight
+       closes) and the model check ``test_settings_commit_window``
+   * - A SET_PHASE and a PLAY on the first word that a program could use
+       after START: the PLAY issued one cycle after the SET_PHASE and was
+       late, and samples 0 to 127 could carry no instruction.
+     - Serious
+     - START begins a pre-roll of 16 cycles in which ``W`` counts from -16,
+       and queues count ``W`` as -16 while idle or draining, so a program
+       pushed before START can hold nine instructions on word 0.
+     - ``test_preroll`` (``test_commands_on_word_zero``,
+       ``test_full_reserve_on_word_zero``, ``test_time_in_the_pre_roll``,
+       ``test_start_in_the_first_cycle_after_reset``) and
+       ``test_feedback_resume.resume_pair_one_word_early`` after a branch
+   * - Software writes STOP, pushes the next program during the drain and
+       writes START: if the flush lasted the whole drain, the push was
+       answered OKAY and lost.
+     - Serious
+     - The flush happens once, in the stop cycle. Later pushes are kept, and a
+       held START begins its pre-roll when the drain ends. A STOP in the
+       pre-roll ends the run before any command takes effect.
+     - ``test_preroll`` (``test_start_held_in_the_drain``,
+       ``test_stop_in_the_pre_roll``) and
+       ``test_control_modes.stop_push_start_without_polling``
