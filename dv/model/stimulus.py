@@ -10,11 +10,15 @@ class AdcStimulus:
     """ADC samples per line by absolute sample number, the same in every run.
 
     `valid[line][w]` False makes the word of W = w a tvalid gap. Words past the
-    arrays are zero and valid.
+    arrays are zero and valid. The pre-roll's words (W < 0) carry
+    `preroll_fill` in every sample with tvalid `preroll_valid`, which the
+    block ignores.
     """
 
-    def __init__(self, n_lines, samples=None, valid=None):
+    def __init__(self, n_lines, samples=None, valid=None, preroll_valid=True, preroll_fill=0):
         self.n_lines = n_lines
+        self.preroll_valid = preroll_valid
+        self.preroll_fill = preroll_fill
         self.samples = {}
         self.valid = {}
         for line in range(n_lines):
@@ -27,17 +31,20 @@ class AdcStimulus:
                                 else np.asarray(valid[line], dtype=bool))
 
     def word_valid(self, line, word):
-        """tvalid of the word of W = word. The pre-roll's words (W < 0) are ignored
-        by the block and offered as valid zeros."""
+        """tvalid of the word of W = word."""
+        if word < 0:
+            return self.preroll_valid
         flags = self.valid[line]
-        return True if word < 0 or word >= len(flags) else bool(flags[word])
+        return True if word >= len(flags) else bool(flags[word])
 
     def port_word(self, line, word):
         """Samples presented at the port in the cycle that reads W = word."""
         data = self.samples[line]
         base = word * SAMPLES_PER_WORD
         out = np.zeros(SAMPLES_PER_WORD, dtype=np.int64)
-        if 0 <= base < len(data):
+        if word < 0:
+            out[:] = self.preroll_fill
+        elif base < len(data):
             chunk = data[base:base + SAMPLES_PER_WORD]
             out[:len(chunk)] = chunk
         return out

@@ -864,3 +864,14 @@ def test_tone_train_keeps_the_rate_bound():
         closes = [r.close_word for r in p.records[0]]
         per_word = np.bincount(closes)
         assert per_word.max() <= 8 and max(rate_excess(closes)) <= rm.RATE_RESERVE + 1
+
+
+def test_windows_numbered_in_start_order():
+    # The queue holds the later window first, so the earlier one is numbered 0 and truncated by nothing
+    levels = np.full(8 * 150, 1000)
+    program = [rm.window(900, 4), rm.window(850, 60), rm.window(860, 2)]
+    p, _ = predict(tone_script(program), constant_adc(levels))
+    records = p.records[0]
+    assert [(r.start, r.close, r.seq, r.truncated) for r in records] == \
+        [(850, 859, 0, True), (860, 861, 1, False), (900, 903, 2, False)]
+    assert p.counters[rm.COUNT_OVERLAP] == (1, 1)

@@ -442,3 +442,51 @@ async def test_start_in_the_first_cycle_after_reset(dut):
         check_windows(env, prediction, tone, windows)
 
     await env.run(body(), max_cycles=20000)
+
+
+@cocotb.test()
+async def test_converters_in_the_pre_roll(dut):
+    """ADC words with tvalid low and DAC tready low in every pre-roll cycle are
+    neither used nor counted, and counting starts at W = 0: one ADC gap per line
+    and one DAC stall per channel in that cycle."""
+    rng = rng_for(7)
+    data = noise(rng, 60)
+    valid = {line: np.array([False] + [True] * 59) for line in range(BUILD.n_lines)}
+    adc = AdcStimulus(BUILD.n_lines, data, valid, preroll_valid=False, preroll_fill=0x5A5A)
+    env = TopEnv(dut, BUILD, adc)
+    await env.start()
+    all_ready = (1 << BUILD.n_drive) - 1
+
+    def dac_ready(cycle):
+        run = env.timebase.runs[0] if env.timebase.runs else None
+        if run is not None and run.first <= cycle <= run.w0:
+            return 0
+        return all_ready
+
+    env.dac_ready = dac_ready
+
+    async def body():
+        s = Script(BUILD)
+        windows = {tone: [(tone % 8, 12), (8 + tone % 8, 20)] for tone in range(BUILD.n_tones)}
+        for tone, tone_windows in windows.items():
+            s.push_tone(tone, rm.set_freq(0, (1 + tone) << 27))
+            for start, length in tone_windows:
+                s.push_tone(tone, rm.window(start, length))
+            values = window_integrals(adc, tone, [(0, (1 + tone) << 27)], [], tone_windows)
+            settings = settled_settings(values)
+            s.discriminator(tone, settings.shift, settings.coef_a, settings.coef_b, settings.thr0, settings.thr1)
+        await load(env, s)
+        await env.write(rm.REG_CTRL, rm.CTRL_START)
+        run = env.timebase.runs[0]
+        env.log.info(f"ADC tvalid low and DAC tready low from cycle {run.first} to {run.w0 - 1}, and in cycle"
+                     f" {run.w0} (W = 0)")
+        await env.until_word(40)
+        prediction = await verify(env, "converters_in_the_pre_roll")
+        for tone, tone_windows in windows.items():
+            check_windows(env, prediction, tone, tone_windows)
+        error, counts = await read_errors(env)
+        env.log.info(f"ERROR {error:#05x}, ADC_GAP {counts[rm.COUNT_ADC_GAP]}, DAC_STALL {counts[rm.COUNT_DAC_STALL]}")
+        assert counts[rm.COUNT_ADC_GAP] == BUILD.n_lines and counts[rm.COUNT_DAC_STALL] == BUILD.n_drive
+        assert error == (1 << rm.ERR_ADC_GAP) | (1 << rm.ERR_DAC_STALL)
+
+    await env.run(body(), max_cycles=20000)
