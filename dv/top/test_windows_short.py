@@ -11,7 +11,7 @@ from model import regmap as rm
 from model.readout import NcoLaw, outcome_options
 from model.registers import DiscSettings
 from model.script import Script
-from model.sequencer import first_late
+from model.sequencer import first_late, rate_excess
 from model.stimulus import AdcStimulus, ToneTrain
 
 BUILD = rm.BUILDS[os.environ.get("ETQ_BUILD", "large")]
@@ -320,11 +320,14 @@ async def test_every_length_at_the_rate_bound(dut):
             program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
             program.freq_cmds.insert(0, (0, program.instructions[0].arg))
             assert first_late(program.words()) is None, f"tone {tone}: the program breaks the rate bound"
+            reached = max(rate_excess(program.words())) == rm.RATE_RESERVE
             lengths = sorted({length for _, length in program.windows})
             assert lengths[:16] == list(range(1, 17))
             env.log.info(f"tone {tone}: {len(program.windows)} windows, {len(program.instructions)} instructions,"
                          f" up to {train.starts_per_word()} starts in a word, longest {lengths[-1]},"
-                         f" {train.moved} moves to keep the rate bound")
+                         f" {train.moved} moves to keep the rate bound,"
+                         f" bound {'reached' if reached else 'not reached'}")
+            assert reached, f"tone {tone}: the program never reaches the rate bound"
             programs.append(program)
         program_settings(s, rng, adc, programs)
         for program in programs:
