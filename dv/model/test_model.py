@@ -667,6 +667,11 @@ def test_rate_bound_examples():
     assert first_late([(4 * k) >> 3 for k in range(18)]) == 17
     # Windows of eight samples follow each other without end
     assert first_late(list(range(1000))) is None
+    # A train of one-sample windows from offset 0 to 5 holds ten on time, from offset 6 or 7 eleven
+    for offset in range(8):
+        on_time = 10 if offset < 6 else 11
+        train = [(8 * 40 + offset + k) >> 3 for k in range(on_time + 1)]
+        assert first_late(train[:on_time]) is None and first_late(train) == on_time, offset
     # A gap of k words gives back k places
     assert first_late([0] * 9 + [3] * 3) is None and first_late([0] * 9 + [3] * 4) == 12
 
