@@ -43,6 +43,8 @@ class Program:
         self.windows = []
         self.freq_cmds = []
         self.phase_cmds = []
+        # Samples that the windows integrate, where truncation or STOP cuts them short
+        self.integrated = None
 
     @classmethod
     def from_train(cls, tone, train):
@@ -98,7 +100,9 @@ def integrals(adc, program, windows=None):
     law = program.law()
     line = BUILD.line_of(program.tone)
     out = []
-    for start, length in program.windows if windows is None else windows:
+    if windows is None:
+        windows = program.windows if program.integrated is None else program.integrated
+    for start, length in windows:
         samples = np.arange(start, start + length, dtype=np.int64)
         c, s = law.carrier(samples)
         i_sum, q_sum = dsp.integrate_ideal(adc.effective(line, start, start + length - 1), c, s)
@@ -360,6 +364,7 @@ async def test_truncation_inside_a_word(dut):
             program.window(811, 2)
             program.window(813, 1)
             program.window(814, 12)
+            program.integrated = [(808, 3), (811, 2), (813, 1), (814, 12)]
             programs.append(program)
         program_settings(s, rng, adc, programs)
         for program in programs:
@@ -559,6 +564,7 @@ async def test_stop_in_a_burst(dut):
                 program.window(8 * stop_word + offset, 1)
             program.window(8 * stop_word + 6, 10)
             program.window(8 * stop_word + 16, 4)
+            program.integrated = program.windows[:7] + [(8 * stop_word + 6, 2)]
             programs.append(program)
         program_settings(s, rng, adc, programs)
         for program in programs:
