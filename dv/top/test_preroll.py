@@ -467,7 +467,7 @@ async def test_converters_in_the_pre_roll(dut):
 
     async def body():
         s = Script(BUILD)
-        windows = {tone: [(tone % 8, 12), (8 + tone % 8, 20)] for tone in range(BUILD.n_tones)}
+        windows = {tone: [(tone % 8, 12), (24 + tone % 8, 20)] for tone in range(BUILD.n_tones)}
         for tone, tone_windows in windows.items():
             s.push_tone(tone, rm.set_freq(0, (1 + tone) << 27))
             for start, length in tone_windows:
