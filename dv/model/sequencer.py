@@ -213,7 +213,9 @@ class QueueModel:
             return Issue(self.queue, cycle, push_cycle, instr, "illegal", run=run)
         late = instr.word < word_now + rm.LEAD
         sample = (((word_now + rm.LEAD) << 3) | instr.offset) if late else instr.sample
-        key = (None if run is None else run.index, instr.opcode, sample >> 3)
+        # WINDOW is limited per sample, every other kind per word
+        slot = sample if instr.opcode == rm.OP_WINDOW else sample >> 3
+        key = (None if run is None else run.index, instr.opcode, slot)
         if key in used:
             return Issue(self.queue, cycle, push_cycle, instr, "dropped", late, sample, run)
         used.add(key)
@@ -242,7 +244,7 @@ class QueueModel:
         run = self.timebase.run_at(following)
         if run is None or not run.running(following):
             # Nothing is delivered while idle or draining, so a full pending list waits for the run
-            if instr.word > rm.LEAD + rm.AHEAD or len(pending) >= rm.PENDING_LIMIT:
+            if instr.word > rm.IDLE_WORD + rm.LEAD + rm.AHEAD or len(pending) >= rm.PENDING_LIMIT:
                 start = self.timebase.next_run_start(cycle)
                 target = max(target, start if start is not None else self.horizon + 1)
         else:
@@ -256,3 +258,50 @@ class QueueModel:
 class _Head:
     push_cycle: int
     instr: rm.Instruction
+
+
+class RateTracker:
+    """Keeps the rate bound over a time-ordered program as it grows.
+
+    `excess` is the largest count less length over the runs of consecutive
+    words ending at the last word, and the program is on time while it stays
+    at most RATE_RESERVE."""
+
+    def __init__(self):
+        self.word = None
+        self.excess = -1
+        self.base = 0
+
+    def excess_if(self, word, count=1):
+        """Excess at `word` after adding `count` instructions there."""
+        if self.word is not None and word < self.word:
+            raise ValueError("the rate bound applies to instructions in time order")
+        if word == self.word:
+            return self.excess + count
+        before = -1 if self.word is None else max(-1, self.excess - (word - self.word - 1))
+        return count - 1 + max(0, before)
+
+    def fits(self, word, count=1):
+        return self.excess_if(word, count) <= rm.RATE_RESERVE
+
+    def add(self, word, count=1):
+        self.excess = self.excess_if(word, count)
+        self.word = word
+        return self.excess
+
+
+def rate_excess(words):
+    """Excess after each instruction of a time-ordered list of instruction words."""
+    tracker = RateTracker()
+    return [tracker.add(word) for word in words]
+
+
+def first_late(words):
+    """Index of the first instruction that the rate bound makes late, or None.
+
+    It is the first one that, with the instructions before it, makes k + 9 in k
+    consecutive words ending at its own word."""
+    for index, excess in enumerate(rate_excess(words)):
+        if excess > rm.RATE_RESERVE:
+            return index
+    return None
