@@ -14,7 +14,7 @@ module etq_close_buffer
 );
 
   // A tone closes at most k + 9 windows in k words, so with one close taken per cycle no
-  // more than ten wait at once.
+  // more than ten wait in the cells at once.
   localparam int BURST_EXCESS = 9;
   localparam int BACKLOG_MAX = BURST_EXCESS + 1;
   localparam int PTR_W = $clog2(DEPTH);
@@ -55,37 +55,31 @@ module etq_close_buffer
   entry_t [SAMPLES_PER_WORD-1:0]            incoming;
   logic   [SAMPLES_PER_WORD-1:0]            close_valid;
   logic   [SAMPLES_PER_WORD-1:0]            close_last;
+
+  // Landing stage
+  entry_t [SAMPLES_PER_WORD-1:0]            landing_r;
+  logic   [SAMPLES_PER_WORD-1:0]            landing_valid_r;
   logic   [SAMPLES_PER_WORD-1:0][DEPTH-1:0] place;
-  logic   [           DEPTH-1:0]            tail_mark_nxt;
+  logic   [SAMPLES_PER_WORD-1:0][DEPTH-1:0] place_r;
   logic   [           DEPTH-1:0]            mark;
   logic   [          RANK_W-1:0]            arrivals;
+
+  // Cells
   logic   [           PTR_W-1:0]            head_r;
   logic   [           PTR_W-1:0]            tail_r;
   logic   [           DEPTH-1:0]            tail_mark_r;
+  logic   [           DEPTH-1:0]            tail_mark_nxt;
   logic   [         COUNT_W-1:0]            count_r;
   logic   [         COUNT_W-1:0]            count_nxt;
   logic                                     pop;
   entry_t                                   out_r;
   logic                                     out_valid_r;
 
-  // Place each close in the cell after the ones below it, and mark the last one. The places
-  // are one-hot marks stepped on by each valid close below, so that no cell waits for a count
-  // of the closes, which missed the clock.
+  // Mark the word's last close
   always_comb begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_valid[k] = i_close[k].valid;
     end
-    arrivals = '0;
-    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-      mark = tail_mark_r;
-      for (int j = 0; j < k; j++) begin
-        if (close_valid[j]) mark = step_mark(mark);
-      end
-      place[k] = mark;
-      arrivals = arrivals + RANK_W'(close_valid[k]);
-    end
-    tail_mark_nxt = close_valid[SAMPLES_PER_WORD-1] ? step_mark(place[SAMPLES_PER_WORD-1]) :
-        place[SAMPLES_PER_WORD-1];
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_last[k] = close_valid[k] && ((close_valid >> (k + 1)) == '0);
     end
@@ -104,7 +98,35 @@ module etq_close_buffer
     end
   end
 
-  // Write each close into its cell
+  // Find the tail after the landed word, then the cell of each arriving close after it. The
+  // places are one-hot marks stepped on by each valid close below, and are registered with the
+  // word, so that the cells are written from registers alone. Placing and writing in one cycle
+  // missed the clock.
+  always_comb begin
+    mark = tail_mark_r;
+    arrivals = '0;
+    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
+      if (landing_valid_r[k]) mark = step_mark(mark);
+      arrivals = arrivals + RANK_W'(landing_valid_r[k]);
+    end
+    tail_mark_nxt = mark;
+    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
+      place[k] = mark;
+      if (close_valid[k]) mark = step_mark(mark);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) landing_valid_r <= '0;
+    else landing_valid_r <= close_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    landing_r <= incoming;
+    place_r   <= place;
+  end
+
+  // Write each landed close into its cell
   for (genvar c = 0; c < DEPTH; c++) begin : g_cell
     logic   [SAMPLES_PER_WORD-1:0] select;
     entry_t                        chosen;
@@ -112,8 +134,8 @@ module etq_close_buffer
     always_comb begin
       chosen = '0;
       for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
-        select[k] = close_valid[k] && place[k][c];
-        chosen = chosen | ({$bits(entry_t) {select[k]}} & incoming[k]);
+        select[k] = landing_valid_r[k] && place_r[k][c];
+        chosen = chosen | ({$bits(entry_t) {select[k]}} & landing_r[k]);
       end
     end
 
@@ -171,7 +193,8 @@ module etq_close_buffer
 
   // Empty when a run starts
   a_empty_at_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> count_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> count_r == '0 && landing_valid_r == '0);
 
   // The mark follows the tail
   a_tail_mark :

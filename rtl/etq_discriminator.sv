@@ -55,8 +55,6 @@ module etq_discriminator
 
   // Shift and saturate
   logic [SHIFT_W-1:0] shift;
-  logic signed [ACC_W-1:0] shifted_i;
-  logic signed [ACC_W-1:0] shifted_q;
   logic signed [DISC_IN_W-1:0] in_i;
   logic signed [DISC_IN_W-1:0] in_q;
   logic signed [DISC_IN_W-1:0] in_i_r;
@@ -75,11 +73,24 @@ module etq_discriminator
   logic state_r;
   logic leak_r;
 
-  // Saturate to the signed input width when the dropped bits are not all sign
-  function automatic logic signed [DISC_IN_W-1:0] saturate(input logic signed [ACC_W-1:0] value);
-    if ((&value[ACC_W-1:DISC_IN_W-1]) || !(|value[ACC_W-1:DISC_IN_W-1])) begin
-      return value[DISC_IN_W-1:0];
+  // Shift right and saturate to the signed input width. The shifted value fits when the bits
+  // from DISC_IN_W - 1 + shift up are all sign, which is found from the unshifted value beside
+  // the shifter rather than after it, because checking the shifted bits missed the clock.
+  function automatic logic signed [DISC_IN_W-1:0] shift_saturate(
+      input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount);
+    logic signed [DISC_IN_W-1:0] shifted;
+    logic [ACC_W-1:DISC_IN_W-1] all_sign;
+    logic fits;
+    shifted = DISC_IN_W'(value >>> amount);
+    all_sign[ACC_W-1] = 1'b1;
+    for (int b = ACC_W - 2; b >= DISC_IN_W - 1; b--) begin
+      all_sign[b] = all_sign[b+1] && (value[b] == value[ACC_W-1]);
     end
+    fits = 1'b0;
+    for (int a = 0; a <= SHIFT_MAX; a++) begin
+      if (amount == SHIFT_W'(a)) fits = all_sign[DISC_IN_W-1+a];
+    end
+    if (fits) return shifted;
     return value[ACC_W-1] ? IN_MIN : IN_MAX;
   endfunction
 
@@ -103,10 +114,8 @@ module etq_discriminator
 
   always_comb begin
     shift = (i_cfg.shift > SHIFT_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : i_cfg.shift;
-    shifted_i = i_result.i >>> shift;
-    shifted_q = i_result.q >>> shift;
-    in_i = saturate(shifted_i);
-    in_q = saturate(shifted_q);
+    in_i  = shift_saturate(i_result.i, shift);
+    in_q  = shift_saturate(i_result.q, shift);
   end
 
   // Shift the valid bits along
