@@ -123,7 +123,7 @@ as a gap.
        window whose last sample is offset ``k``
    * - ``W + 13``
      - Fixed result of word ``W`` on ``o_fixed`` (``RESULT_LATENCY``)
-   * - ``W + 16`` or later
+   * - ``W + 17`` or later
      - Records of word ``W`` on ``o_record``, one per tone and cycle
 
 The fixed path takes the word's last close, the valid entry with the highest
@@ -131,9 +131,10 @@ offset, through its own discriminator. Its result is the only one that reaches
 the branch unit, and it arrives exactly in cycle ``W + 13``.
 
 The serial path gives every window its record. In cycle ``W + 8`` all closes
-of the word are written, in offset order, into the tone's close buffer, and
-the last one is marked. The buffer hands one close per cycle to the serial
-discriminator, which has the same five stages as the fixed one. A marked close
+of the word are registered together, the last one marked, and in the next
+cycle they are written in offset order into the tone's close buffer. The
+buffer hands one close per cycle to the serial discriminator, which has the
+same five stages as the fixed one. A marked close
 does not use the serial decision. It takes the state and leakage bits of the
 fixed result of its word from a small queue, so the record carries exactly the
 bits that the branch unit used. Records therefore leave in window order, one
@@ -158,7 +159,7 @@ per tone and cycle.
      - The specification's staging depth
 
 A close waits at most 10 cycles in the buffer, so the serial discriminator
-samples the live set no later than cycle ``W + 19``, and the fixed one samples
+samples the live set no later than cycle ``W + 20``, and the fixed one samples
 it in cycle ``W + 8``. The live set reaches the line one cycle after its COMMIT
 write is accepted in cycle ``c``, so every result of a close word up to
 ``c - 32`` sees the old set and every result from ``c + 16`` on sees the new
