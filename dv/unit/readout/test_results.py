@@ -122,6 +122,16 @@ class ResultsRun:
         self.closes.setdefault(word, []).extend(entries)
         self.closes[word].sort()
 
+    def add_sums(self, word, sums):
+        """Closes of one word with the given (offset, I, Q)."""
+        sums = sorted(sums)
+        self.bound.add(word, len(sums))
+        self.counts[word] = self.counts.get(word, 0) + len(sums)
+        for offset, i_sum, q_sum in sums:
+            self.closes.setdefault(word, []).append((offset, self.seq & 0xFFFF, (0, 0), i_sum, q_sum))
+            self.seq += 1
+        self.closes[word].sort()
+
     def set_cfg(self, cycle, cfg):
         self.sets[cycle] = cfg
 
@@ -364,3 +374,41 @@ async def test_commit_around_burst(dut):
           f"{required['old']}, the new set {required['new']}, either {required['either']}")
     bench = await run_one(dut, "commit_burst", run)
     print(f"commit_burst: {bench.checked} records checked")
+
+
+@cocotb.test()
+async def test_saturation_boundaries(dut):
+    """Inputs just inside and just outside the 24-bit range after every shift, on both paths."""
+    rng = random.Random(204)
+    limit = 1 << 23
+    values = [limit - 1, limit, 2 * limit - 1, 2 * limit, 1 << 40, -limit, -limit - 1,
+              -2 * limit, -2 * limit - 1, -(1 << 40), 0, -1]
+    spacing = 60
+    groups = []
+    for shift in range(32):
+        for part in ("i", "q"):
+            groups.append((shift, part))
+    run = ResultsRun("saturation", 40 + spacing * len(groups), 3000)
+    cases = 0
+    for index, (shift, part) in enumerate(groups):
+        amount = min(shift, 24)
+        # A 1 on the tested part: state is P at the top of the range, leak is P above the bottom
+        cfg = DiscCfg(shift, int(part == "i"), int(part == "q"), limit - 2, -limit)
+        word = 30 + spacing * index
+        run.set_cfg(0 if index == 0 else word - 20, cfg)
+        sums = []
+        for value in values:
+            scaled = value * (1 << amount) + rng.randrange(1 << amount)
+            if not -(1 << 47) <= scaled < (1 << 47):
+                continue
+            other = rng.randrange(-(1 << 47), 1 << 47)
+            sums.append((scaled, other) if part == "i" else (other, scaled))
+        # Three closes in each of four words, so some take the fixed path and some the serial
+        for group in range(0, len(sums), 3):
+            chunk = sums[group : group + 3]
+            offsets = sorted(rng.sample(range(8), len(chunk)))
+            run.add_sums(word + group // 3 * 2, [(o, i, q) for o, (i, q) in zip(offsets, chunk)])
+            cases += len(chunk)
+    print(f"saturation: {cases} closes over shifts 0 to 31 on I and on Q")
+    bench = await run_one(dut, "saturation", run)
+    print(f"saturation: {bench.checked} records checked")
