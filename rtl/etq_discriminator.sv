@@ -80,11 +80,20 @@ module etq_discriminator
       input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount);
     logic signed [DISC_IN_W-1:0] shifted;
     logic [ACC_W-1:DISC_IN_W-1] all_sign;
+    logic [ACC_W-1:DISC_IN_W-1] widened;
     logic fits;
     shifted = DISC_IN_W'(value >>> amount);
-    all_sign[ACC_W-1] = 1'b1;
-    for (int b = ACC_W - 2; b >= DISC_IN_W - 1; b--) begin
-      all_sign[b] = all_sign[b+1] && (value[b] == value[ACC_W-1]);
+
+    // Bit b is set when bits b and up are all sign, built in doubling spans
+    for (int b = DISC_IN_W - 1; b < ACC_W; b++) begin
+      all_sign[b] = value[b] == value[ACC_W-1];
+    end
+    for (int span = 1; span < ACC_W - DISC_IN_W + 1; span = span * 2) begin
+      widened = all_sign;
+      for (int b = DISC_IN_W - 1; b + span < ACC_W; b++) begin
+        widened[b] = all_sign[b] && all_sign[b+span];
+      end
+      all_sign = widened;
     end
     fits = 1'b0;
     for (int a = 0; a <= SHIFT_MAX; a++) begin
