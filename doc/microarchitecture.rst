@@ -158,14 +158,16 @@ per tone and cycle.
      - 16
      - The specification's staging depth
 
-A close waits at most 10 cycles in the buffer, so the serial discriminator
-samples the live set no later than cycle ``W + 20``, and the fixed one samples
-it in cycle ``W + 8``. The live set reaches the line one cycle after its COMMIT
-write is accepted in cycle ``c``, so every result of a close word up to
-``c - 32`` sees the old set and every result from ``c + 16`` on sees the new
-one. No set is captured with a close. An assertion in ``etq_tone_results``
-checks that no close reaches the serial discriminator more than 31 cycles
-after its close word.
+Each path registers its own copy of the live set, whole, and its
+discriminator takes the copy when a close enters it. A close waits at most 10
+cycles in the buffer, so the serial path judges it by the set that reached the
+line no later than cycle ``W + 19``, and the fixed path by the set of cycle
+``W + 7``. The live set reaches the line one cycle after its COMMIT write is
+accepted in cycle ``c``, so every result of a close word up to ``c - 32`` sees
+the old set and every result from ``c + 16`` on sees the new one. No set is
+captured with a close. An assertion in ``etq_tone_results`` checks that no
+close reaches the serial discriminator more than 32 cycles after its close
+word.
 
 Branch path
 -----------

@@ -74,32 +74,20 @@ module etq_discriminator
   logic leak_r;
 
   // Shift right and saturate to the signed input width. The shifted value fits when the bits
-  // from DISC_IN_W - 1 + shift up are all sign, which is found from the unshifted value beside
-  // the shifter rather than after it, because checking the shifted bits missed the clock.
+  // from DISC_IN_W - 1 + shift up are all sign. Those bits are picked by a mask that depends on
+  // the shift alone, so the check runs beside the shifter rather than after it, because
+  // checking the shifted bits missed the clock.
   function automatic logic signed [DISC_IN_W-1:0] shift_saturate(
       input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount);
     logic signed [DISC_IN_W-1:0] shifted;
-    logic [ACC_W-1:DISC_IN_W-1] all_sign;
-    logic [ACC_W-1:DISC_IN_W-1] widened;
-    logic fits;
+    logic [ACC_W-1:DISC_IN_W-1] watched;
+    logic [ACC_W-1:DISC_IN_W-1] agree;
     shifted = DISC_IN_W'(value >>> amount);
-
-    // Bit b is set when bits b and up are all sign, built in doubling spans
     for (int b = DISC_IN_W - 1; b < ACC_W; b++) begin
-      all_sign[b] = value[b] == value[ACC_W-1];
+      watched[b] = b >= DISC_IN_W - 1 + int'(amount);
+      agree[b]   = value[b] == value[ACC_W-1];
     end
-    for (int span = 1; span < ACC_W - DISC_IN_W + 1; span = span * 2) begin
-      widened = all_sign;
-      for (int b = DISC_IN_W - 1; b + span < ACC_W; b++) begin
-        widened[b] = all_sign[b] && all_sign[b+span];
-      end
-      all_sign = widened;
-    end
-    fits = 1'b0;
-    for (int a = 0; a <= SHIFT_MAX; a++) begin
-      if (amount == SHIFT_W'(a)) fits = all_sign[DISC_IN_W-1+a];
-    end
-    if (fits) return shifted;
+    if (&(agree | ~watched)) return shifted;
     return value[ACC_W-1] ? IN_MIN : IN_MAX;
   endfunction
 
