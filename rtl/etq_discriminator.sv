@@ -59,8 +59,8 @@ module etq_discriminator
   logic signed [DISC_IN_W-1:0] in_q;
   logic signed [DISC_IN_W-1:0] in_i_r;
   logic signed [DISC_IN_W-1:0] in_q_r;
-  (* keep *) logic signed [COEF_W-1:0] coef_a_r;
-  (* keep *) logic signed [COEF_W-1:0] coef_b_r;
+  (* keep *) logic signed [COEF_W-1:0] coef_a_r[IN_SLICES];
+  (* keep *) logic signed [COEF_W-1:0] coef_b_r[IN_SLICES];
 
   // Projection
   logic signed [PARTIAL_W-1:0] partial_r[TERMS];
@@ -147,18 +147,20 @@ module etq_discriminator
     in_q_r <= in_q;
   end
 
-  // Register the coefficients. Both paths of a tone load the same ones, and the keep
-  // attribute stops synthesis from joining them, which would double their load.
+  // Register the coefficients once for each input slice. The keep attribute stops synthesis
+  // from joining the copies, which would put every product of a coefficient on one register.
   always_ff @(posedge i_clk) begin
-    coef_a_r <= i_cfg.coef_a;
-    coef_b_r <= i_cfg.coef_b;
+    for (int j = 0; j < IN_SLICES; j++) begin
+      coef_a_r[j] <= i_cfg.coef_a;
+      coef_b_r[j] <= i_cfg.coef_b;
+    end
   end
 
   // Multiply the coefficient halves by the input slices
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PARTS; p++) begin
-      partial_r[p] <= coef_half(coef_a_r, p % 2) * in_slice(in_i_r, p / 2);
-      partial_r[PARTS+p] <= coef_half(coef_b_r, p % 2) * in_slice(in_q_r, p / 2);
+      partial_r[p] <= coef_half(coef_a_r[p/2], p % 2) * in_slice(in_i_r, p / 2);
+      partial_r[PARTS+p] <= coef_half(coef_b_r[p/2], p % 2) * in_slice(in_q_r, p / 2);
     end
   end
 
