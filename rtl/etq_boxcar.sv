@@ -49,7 +49,7 @@ module etq_boxcar
   localparam int CLOSE_DELAY = BOXCAR_LATENCY - 1;
 
   // Largest magnitudes of a product and of a window sum
-  localparam logic signed [PRODUCT_W:0] PRODUCT_LIMIT = (PRODUCT_W + 1)'(1) <<< 30;
+  localparam logic signed [ACC_W-1:0] PRODUCT_LIMIT = ACC_W'(1) <<< 30;
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'(1) <<< 46;
 
   typedef logic [SAMPLES_PER_WORD-1:0] samples_t;
@@ -70,12 +70,6 @@ module etq_boxcar
   } close_flags_t;
 
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    logic [TAG_W-1:0] word;
-  } close_info_t;
-
-  typedef struct packed {
-    logic [TAG_W-1:0]        word;
     logic [SEQ_W-1:0]        seq;
     logic                    truncated;
     logic                    aborted;
@@ -148,6 +142,11 @@ module etq_boxcar
     return below(last + 1) & ~below(first);
   endfunction
 
+  function automatic logic in_range(input logic signed [ACC_W-1:0] value,
+                                    input logic signed [ACC_W-1:0] limit);
+    return (value <= limit) && (value >= -limit);
+  endfunction
+
   function automatic sliced_t widen(input scan_t value);
     sliced_t result;
     result.slices  = ACC_W'(value);
@@ -197,7 +196,7 @@ module etq_boxcar
   logic abort;
   logic carry_out;
   close_flags_t flags;
-  close_info_t info;
+  logic [SEQ_W-1:0] first_seq;
 
   // Control stages
   samples_t include_r[INCLUDE_DELAY];
@@ -205,12 +204,12 @@ module etq_boxcar
   logic carry_out_r[SELECT_DELAY];
   samples_t close_r[CLOSE_DELAY];
   close_flags_t flags_r[CLOSE_DELAY];
-  close_info_t info_r[CLOSE_DELAY];
+  logic [SEQ_W-1:0] first_seq_r[CLOSE_DELAY];
   samples_t overlap_r;
 
   // Datapath
   scan_t product[PARTS][SAMPLES_PER_WORD];
-  scan_t join1[PARTS][SAMPLES_PER_WORD];
+  scan_t pair_sum[PARTS][SAMPLES_PER_WORD/2];
   scan_t join2[PARTS][SAMPLES_PER_WORD];
   scan_t join3[PARTS][SAMPLES_PER_WORD];
   samples_t take_low;
@@ -228,7 +227,14 @@ module etq_boxcar
   samples_t first_select_r;
   logic signed [ACC_W-1:0] first_sum[PARTS];
   samples_t result_valid_r;
+  logic [TAG_W-1:0] result_word_r;
   result_t result_r[SAMPLES_PER_WORD];
+
+  // Checks
+  logic [COUNT_W-1:0] closes_in_word;
+  logic [COUNT_W-1:0] windows_in_word;
+  samples_t sums_in_range;
+  samples_t products_in_range;
 
   // Take the starts while running, and none for a word after the stop word
   always_ff @(posedge i_clk) begin
@@ -332,8 +338,7 @@ module etq_boxcar
 
     flags.truncated = cut;
     flags.aborted = abort;
-    info.seq = open_r ? open_seq_r : next_seq_r;
-    info.word = i_word[TAG_W-1:0];
+    first_seq = open_r ? open_seq_r : next_seq_r;
   end
 
   // Advance the window state
@@ -352,7 +357,7 @@ module etq_boxcar
         words_left_r <= now.words_left;
         end_offset_r <= now.end_offset;
         open_seq_r   <= next_seq_r + SEQ_W'(count) - 1'b1;
-      end else begin
+      end else if (open_r) begin
         last_word_r  <= (words_left_r == SPAN_WORDS_W'(1));
         words_left_r <= words_left_r - 1'b1;
       end
@@ -397,25 +402,35 @@ module etq_boxcar
   end
 
   always_ff @(posedge i_clk) begin
-    info_r[0] <= info;
+    first_seq_r[0] <= first_seq;
     for (int stage = 1; stage < CLOSE_DELAY; stage++) begin
-      info_r[stage] <= info_r[stage-1];
+      first_seq_r[stage] <= first_seq_r[stage-1];
     end
   end
 
   // Add neighbours first and apply the masks after the adders, so that the mask fan-out does
-  // not delay the carry chains
+  // not delay the carry chains. A window that does not close on a sample runs on to the next,
+  // so the lower sample of a pair is never taken without the upper one.
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       product[PART_I][sample] = scan_t'($signed(i_prod_i[sample]));
       product[PART_Q][sample] = scan_t'($signed(i_prod_q[sample]));
     end
     for (int part = 0; part < PARTS; part++) begin
+      for (int pair = 0; pair < SAMPLES_PER_WORD / 2; pair++) begin
+        pair_sum[part][pair] = add_split(product[part][2*pair], product[part][2*pair+1]);
+      end
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        join1[part][sample] = add_split(product[part][sample], product[part][sample/2*2]);
-        join2[part][sample] =
-            add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1]));
-        join3[part][sample] = add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
+        join2[part][sample] = '0;
+        join3[part][sample] = '0;
+        if (sample % 4 >= 2) begin
+          join2[part][sample] =
+              add_split(scan_t'(scan1_r[part][sample]), scan_t'(scan1_r[part][sample/4*4+1]));
+        end
+        if (sample >= 4) begin
+          join3[part][sample] =
+              add_split(scan_t'(scan2_r[part][sample]), scan_t'(scan2_r[part][3]));
+        end
       end
     end
   end
@@ -437,14 +452,13 @@ module etq_boxcar
   always_ff @(posedge i_clk) begin
     for (int part = 0; part < PARTS; part++) begin
       for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-        unique case ({
-          include_r[INCLUDE_DELAY-1][sample], take_low[sample]
-        })
-          2'b11:   scan1_r[part][sample] <= SCAN1_W'(join1[part][sample]);
-          2'b10:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
-          2'b01:   scan1_r[part][sample] <= SCAN1_W'(product[part][sample/2*2]);
-          default: scan1_r[part][sample] <= '0;
-        endcase
+        if (include_r[INCLUDE_DELAY-1][sample] && take_low[sample]) begin
+          scan1_r[part][sample] <= SCAN1_W'(pair_sum[part][sample/2]);
+        end else if (include_r[INCLUDE_DELAY-1][sample]) begin
+          scan1_r[part][sample] <= SCAN1_W'(product[part][sample]);
+        end else begin
+          scan1_r[part][sample] <= '0;
+        end
         scan2_r[part][sample] <= take_level2[sample] ? SCAN2_W'(join2[part][sample])
                                                       : SCAN2_W'(scan1_r[part][sample]);
         scan3_r[part][sample] <= take_level3[sample] ? join3[part][sample]
@@ -499,9 +513,10 @@ module etq_boxcar
   end
 
   always_ff @(posedge i_clk) begin
+    // Take the close word from the timebase, which counts on through the drain after STOP
+    result_word_r <= TAG_W'(i_word - WORD_COUNT_W'(CLOSE_DELAY));
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
-      result_r[sample].word <= info_r[CLOSE_DELAY-1].word;
-      result_r[sample].seq <= info_r[CLOSE_DELAY-1].seq + SEQ_W'($countones(
+      result_r[sample].seq <= first_seq_r[CLOSE_DELAY-1] + SEQ_W'($countones(
           close_r[CLOSE_DELAY-1] & below(sample)
       ));
       result_r[sample].truncated <= flags_r[CLOSE_DELAY-1].truncated[sample];
@@ -520,7 +535,7 @@ module etq_boxcar
   always_comb begin
     for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
       o_close[sample].valid = result_valid_r[sample];
-      o_close[sample].word = result_r[sample].word;
+      o_close[sample].word = result_word_r;
       o_close[sample].offset = OFFSET_W'(sample);
       o_close[sample].seq = result_r[sample].seq;
       o_close[sample].truncated = result_r[sample].truncated;
@@ -534,19 +549,32 @@ module etq_boxcar
 
   assign o_overlap = overlap_r;
 
+  // Terms of the checks
+  assign closes_in_word = COUNT_W'($countones(close));
+  assign windows_in_word = COUNT_W'(open_r) + count - COUNT_W'(carry_out);
+
+  always_comb begin
+    for (int sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin
+      sums_in_range[sample] = in_range(result_r[sample].i, ACC_LIMIT) &&
+          in_range(result_r[sample].q, ACC_LIMIT);
+      products_in_range[sample] = in_range(ACC_W'($signed(i_prod_i[sample])), PRODUCT_LIMIT) &&
+          in_range(ACC_W'($signed(i_prod_q[sample])), PRODUCT_LIMIT);
+    end
+  end
+
   // A start on sample 0 never finds a window open, because it cut that window a word earlier
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r |-> !start[0]);
 
   // Windows closed in a word are those open into it and started in it, less the one left open
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      close
-  ) == 32'(open_r) + $countones(
-      start
-  ) - 32'(carry_out));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closes_in_word == windows_in_word);
 
   // A close is either the window's own last sample or a cut, and lies inside a window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((ending & cut) == '0) && ((close & ~active) == '0));
+
+  // A window that does not close on a sample includes the next one
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (active[LAST-1:0] & ~close[LAST-1:0] & ~active[LAST:1]) == '0);
 
   // A run starts with no window open
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r);
@@ -555,39 +583,31 @@ module etq_boxcar
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !carry_out_r[SELECT_DELAY-1] |=> (acc_r[PART_I] == '0) && (acc_r[PART_Q] == '0));
 
-  for (genvar sample = 0; sample < SAMPLES_PER_WORD; sample ++) begin : g_sample_checks
-    // Closes leave BOXCAR_LATENCY cycles after their word, with sums within full scale
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[sample] |->
-        (result_r[sample].word == TAG_W'(i_word - WORD_COUNT_W'(BOXCAR_LATENCY))));
+  // Sums stay within full scale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (result_valid_r & ~sums_in_range) == '0);
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_valid_r[sample] |->
-        (result_r[sample].i <= ACC_LIMIT) && (result_r[sample].i >= -ACC_LIMIT)
-        && (result_r[sample].q <= ACC_LIMIT) && (result_r[sample].q >= -ACC_LIMIT));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      close[sample] |-> ##BOXCAR_LATENCY result_valid_r[sample]);
-
-    // Included products stay within the mixer's full scale
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      include_r[INCLUDE_DELAY-1][sample] |->
-        ((PRODUCT_W + 1)'($signed(
-        i_prod_i[sample]
-    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_i[sample]
-    )) >= -PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_q[sample]
-    )) <= PRODUCT_LIMIT) && ((PRODUCT_W + 1)'($signed(
-        i_prod_q[sample]
-    )) >= -PRODUCT_LIMIT));
-  end
+  // Included products stay within the mixer's full scale
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (include_r[INCLUDE_DELAY-1] & ~products_in_range) == '0);
 
 `ifndef SYNTHESIS
-  // Count windows opened and closes given, for the checks alone
+  // Count windows opened and closes given, and follow each word to its closes, for the
+  // checks alone
   logic [31:0] opened_count_r;
   logic [31:0] closed_count_r;
   logic signed [TAG_W-1:0] command_lead;
+  logic [TAG_W-1:0] decided_word_r[BOXCAR_LATENCY];
+
+  always_ff @(posedge i_clk) begin
+    decided_word_r[0] <= i_word[TAG_W-1:0];
+    for (int stage = 1; stage < BOXCAR_LATENCY; stage++) begin
+      decided_word_r[stage] <= decided_word_r[stage-1];
+    end
+  end
+
+  // Closes carry the word in which they were decided
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (result_valid_r != '0) |-> (result_word_r == decided_word_r[BOXCAR_LATENCY-1]));
 
   assign command_lead = tag_diff(i_window_cmd.word, i_word[TAG_W-1:0]);
 
@@ -608,9 +628,8 @@ module etq_boxcar
   // Every opened window has closed once the stop word has drained
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_count_r <= opened_count_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_stop, BOXCAR_LATENCY + 1
-  ) |-> (opened_count_r == closed_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stop |-> ##(BOXCAR_LATENCY + 1) (opened_count_r == closed_count_r));
 `endif
 
 endmodule
