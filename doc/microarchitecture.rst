@@ -126,6 +126,19 @@ as a gap.
    * - ``W + 17`` or later
      - Records of word ``W`` on ``o_record``, one per tone and cycle
 
+Each tone's ``etq_boxcar`` decides word ``W`` in cycle ``W`` from the word's
+starts, the window left open by word ``W - 1`` and a start on sample 0 of word
+``W + 1``, which cuts the open window at offset 7 of word ``W``. The decision is
+an include mask and a close mask over the eight samples, and at most one window
+stays open into the next word. In cycles ``W + 3`` to ``W + 5`` the excluded
+products are zeroed and the word's prefix sums are formed, restarting after
+every close, so the prefix at a close is that window's sum within the word. The
+first close of the word also adds the sum carried in from earlier words. You see
+the window that closed on offset ``k`` of word ``W`` in ``o_close[k]`` in cycle
+``W + 8`` (``BOXCAR_LATENCY``), with its close word tag, sequence number and
+flags, and with ``state`` and ``leak`` zero. ``o_overlap`` has one bit set for
+each window that closes truncated in word ``W``, in cycle ``W + 1``.
+
 The fixed path takes the word's last close, the valid entry with the highest
 offset, through its own discriminator. Its result is the only one that reaches
 the branch unit, and it arrives exactly in cycle ``W + 13``.
@@ -168,19 +181,6 @@ the old set and every result from ``c + 16`` on sees the new one. No set is
 captured with a close. An assertion in ``etq_tone_results`` checks that no
 close reaches the serial discriminator more than 32 cycles after its close
 word.
-
-Each tone's ``etq_boxcar`` decides word ``W`` in cycle ``W`` from the word's
-starts, the window left open by word ``W - 1`` and a start on sample 0 of word
-``W + 1``, which cuts the open window at offset 7 of word ``W``. The decision is
-an include mask and a close mask over the eight samples, and at most one window
-stays open into the next word. In cycles ``W + 3`` to ``W + 5`` the excluded
-products are zeroed and the word's prefix sums are formed, restarting after
-every close, so the prefix at a close is that window's sum within the word. The
-first close of the word also adds the sum carried in from earlier words. You see
-the window that closed on offset ``k`` of word ``W`` in ``o_close[k]`` in cycle
-``W + 8`` (``BOXCAR_LATENCY``), with its close word tag, sequence number and
-flags, and with ``state`` and ``leak`` zero. ``o_overlap`` has one bit set for
-each window that closes truncated in word ``W``, in cycle ``W + 1``.
 
 Branch path
 -----------
