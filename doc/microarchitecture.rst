@@ -132,17 +132,31 @@ as a gap.
        window whose last sample is offset ``k``
    * - ``W + 13``
      - Fixed result of word ``W`` on ``o_fixed`` (``RESULT_LATENCY``)
-   * - ``W + 16`` or later
+   * - ``W + 17`` or later
      - Records of word ``W`` on ``o_record``, one per tone and cycle
+
+Each tone's ``etq_boxcar`` decides word ``W`` in cycle ``W`` from the word's
+starts, the window left open by word ``W - 1`` and a start on sample 0 of word
+``W + 1``, which cuts the open window at offset 7 of word ``W``. The decision is
+an include mask and a close mask over the eight samples, and at most one window
+stays open into the next word. In cycles ``W + 3`` to ``W + 5`` the excluded
+products are zeroed and the word's prefix sums are formed, restarting after
+every close, so the prefix at a close is that window's sum within the word. The
+first close of the word also adds the sum carried in from earlier words. You see
+the window that closed on offset ``k`` of word ``W`` in ``o_close[k]`` in cycle
+``W + 8`` (``BOXCAR_LATENCY``), with its close word tag, sequence number and
+flags, and with ``state`` and ``leak`` zero. ``o_overlap`` has one bit set for
+each window that closes truncated in word ``W``, in cycle ``W + 1``.
 
 The fixed path takes the word's last close, the valid entry with the highest
 offset, through its own discriminator. Its result is the only one that reaches
 the branch unit, and it arrives exactly in cycle ``W + 13``.
 
 The serial path gives every window its record. In cycle ``W + 8`` all closes
-of the word are written, in offset order, into the tone's close buffer, and
-the last one is marked. The buffer hands one close per cycle to the serial
-discriminator, which has the same five stages as the fixed one. A marked close
+of the word are registered together, the last one marked, and in the next
+cycle they are written in offset order into the tone's close buffer. The
+buffer hands one close per cycle to the serial discriminator, which has the
+same five stages as the fixed one. A marked close
 does not use the serial decision. It takes the state and leakage bits of the
 fixed result of its word from a small queue, so the record carries exactly the
 bits that the branch unit used. Records therefore leave in window order, one
@@ -166,27 +180,16 @@ per tone and cycle.
      - 16
      - The specification's staging depth
 
-A close waits at most 10 cycles in the buffer, so the serial discriminator
-samples the live set no later than cycle ``W + 19``, and the fixed one samples
-it in cycle ``W + 8``. The live set reaches the line one cycle after its COMMIT
-write is accepted in cycle ``c``, so every result of a close word up to
-``c - 32`` sees the old set and every result from ``c + 16`` on sees the new
-one. No set is captured with a close. An assertion in ``etq_tone_results``
-checks that no close reaches the serial discriminator more than 31 cycles
-after its close word.
-
-Each tone's ``etq_boxcar`` decides word ``W`` in cycle ``W`` from the word's
-starts, the window left open by word ``W - 1`` and a start on sample 0 of word
-``W + 1``, which cuts the open window at offset 7 of word ``W``. The decision is
-an include mask and a close mask over the eight samples, and at most one window
-stays open into the next word. In cycles ``W + 3`` to ``W + 5`` the excluded
-products are zeroed and the word's prefix sums are formed, restarting after
-every close, so the prefix at a close is that window's sum within the word. The
-first close of the word also adds the sum carried in from earlier words. You see
-the window that closed on offset ``k`` of word ``W`` in ``o_close[k]`` in cycle
-``W + 8`` (``BOXCAR_LATENCY``), with its close word tag, sequence number and
-flags, and with ``state`` and ``leak`` zero. ``o_overlap`` has one bit set for
-each window that closes truncated in word ``W``, in cycle ``W + 1``.
+Each path registers its own copy of the live set, whole, and its
+discriminator takes the copy when a close enters it. A close waits at most 10
+cycles in the buffer, so the serial path judges it by the set that reached the
+line no later than cycle ``W + 19``, and the fixed path by the set of cycle
+``W + 7``. The live set reaches the line one cycle after its COMMIT write is
+accepted in cycle ``c``, so every result of a close word up to ``c - 32`` sees
+the old set and every result from ``c + 16`` on sees the new one. No set is
+captured with a close. An assertion in ``etq_tone_results`` checks that no
+close reaches the serial discriminator more than 32 cycles after its close
+word.
 
 Branch path
 -----------

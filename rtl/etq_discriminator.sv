@@ -55,14 +55,12 @@ module etq_discriminator
 
   // Shift and saturate
   logic [SHIFT_W-1:0] shift;
-  logic signed [ACC_W-1:0] shifted_i;
-  logic signed [ACC_W-1:0] shifted_q;
   logic signed [DISC_IN_W-1:0] in_i;
   logic signed [DISC_IN_W-1:0] in_q;
   logic signed [DISC_IN_W-1:0] in_i_r;
   logic signed [DISC_IN_W-1:0] in_q_r;
-  (* keep *) logic signed [COEF_W-1:0] coef_a_r;
-  (* keep *) logic signed [COEF_W-1:0] coef_b_r;
+  (* keep *) logic signed [COEF_W-1:0] coef_a_r[IN_SLICES];
+  (* keep *) logic signed [COEF_W-1:0] coef_b_r[IN_SLICES];
 
   // Projection
   logic signed [PARTIAL_W-1:0] partial_r[TERMS];
@@ -75,11 +73,21 @@ module etq_discriminator
   logic state_r;
   logic leak_r;
 
-  // Saturate to the signed input width when the dropped bits are not all sign
-  function automatic logic signed [DISC_IN_W-1:0] saturate(input logic signed [ACC_W-1:0] value);
-    if ((&value[ACC_W-1:DISC_IN_W-1]) || !(|value[ACC_W-1:DISC_IN_W-1])) begin
-      return value[DISC_IN_W-1:0];
+  // Shift right and saturate to the signed input width. The shifted value fits when the bits
+  // from DISC_IN_W - 1 + shift up are all sign. Those bits are picked by a mask that depends on
+  // the shift alone, so the check runs beside the shifter rather than after it, because
+  // checking the shifted bits missed the clock.
+  function automatic logic signed [DISC_IN_W-1:0] shift_saturate(
+      input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount);
+    logic signed [DISC_IN_W-1:0] shifted;
+    logic [ACC_W-1:DISC_IN_W-1] watched;
+    logic [ACC_W-1:DISC_IN_W-1] agree;
+    shifted = DISC_IN_W'(value >>> amount);
+    for (int b = DISC_IN_W - 1; b < ACC_W; b++) begin
+      watched[b] = b >= DISC_IN_W - 1 + int'(amount);
+      agree[b]   = value[b] == value[ACC_W-1];
     end
+    if (&(agree | ~watched)) return shifted;
     return value[ACC_W-1] ? IN_MIN : IN_MAX;
   endfunction
 
@@ -103,10 +111,8 @@ module etq_discriminator
 
   always_comb begin
     shift = (i_cfg.shift > SHIFT_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : i_cfg.shift;
-    shifted_i = i_result.i >>> shift;
-    shifted_q = i_result.q >>> shift;
-    in_i = saturate(shifted_i);
-    in_q = saturate(shifted_q);
+    in_i  = shift_saturate(i_result.i, shift);
+    in_q  = shift_saturate(i_result.q, shift);
   end
 
   // Shift the valid bits along
@@ -141,18 +147,20 @@ module etq_discriminator
     in_q_r <= in_q;
   end
 
-  // Register the coefficients. Both paths of a tone load the same ones, and the keep
-  // attribute stops synthesis from joining them, which would double their load.
+  // Register the coefficients once for each input slice. The keep attribute stops synthesis
+  // from joining the copies, which would put every product of a coefficient on one register.
   always_ff @(posedge i_clk) begin
-    coef_a_r <= i_cfg.coef_a;
-    coef_b_r <= i_cfg.coef_b;
+    for (int j = 0; j < IN_SLICES; j++) begin
+      coef_a_r[j] <= i_cfg.coef_a;
+      coef_b_r[j] <= i_cfg.coef_b;
+    end
   end
 
   // Multiply the coefficient halves by the input slices
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PARTS; p++) begin
-      partial_r[p] <= coef_half(coef_a_r, p % 2) * in_slice(in_i_r, p / 2);
-      partial_r[PARTS+p] <= coef_half(coef_b_r, p % 2) * in_slice(in_q_r, p / 2);
+      partial_r[p] <= coef_half(coef_a_r[p/2], p % 2) * in_slice(in_i_r, p / 2);
+      partial_r[PARTS+p] <= coef_half(coef_b_r[p/2], p % 2) * in_slice(in_q_r, p / 2);
     end
   end
 
