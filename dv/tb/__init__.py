@@ -1,0 +1,1 @@
+"""Reusable pyuvm agents for the block's ports."""
