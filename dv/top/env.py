@@ -1,32 +1,27 @@
 """Top-level testbench environment for etq_top."""
 
 import json
-import logging
 import warnings
 
-import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, RisingEdge
-from cocotb.utils import get_sim_time
-from cocotbext.axi import AxiLiteMaster, AxiStreamSink
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+from pyuvm import uvm_build_phase, uvm_connect_phase, uvm_env, uvm_monitor, uvm_root, uvm_run_phase
 
-from axil_ports import PortBus, axil_bus
 from model import regmap as rm
-from model.block import BlockModel
 from model.stimulus import AdcStimulus
-from model.timebase import Timebase
-from scoreboard import (BranchScoreboard, Checker, DacScoreboard, ResultScoreboard, check_counters, check_irq_trace,
+from predictor import ModelPredictor
+from scoreboard import (AdcBoard, BranchBoard, Checker, DacBoard, ResultBoard, check_counters, check_irq_trace,
                         check_read_responses, check_read_values, check_write_responses)
+from tb.axil import HANDSHAKE_LIMIT, IN_FLIGHT, AxilAgent, RegItem, send  # noqa: F401
+from tb.common import CycleClock, WatchdogExpired, value_of, with_watchdog  # noqa: F401
+from tb.converters import AdcAgent, DacAgent
+from tb.stream import ResultAgent
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
 
 CLOCK_NS = 2
 RESET_CYCLES = 16
-HANDSHAKE_LIMIT = 500
-
-
-class WatchdogExpired(Exception):
-    pass
+_int = value_of
 
 
 class Epoch:
@@ -42,74 +37,245 @@ class Epoch:
         self.frames = []
 
 
-def _drain(channel):
-    """Take responses of accesses driven on the pins out of the master's queue."""
-    while not channel.empty():
-        channel.recv_nowait()
+class ControlMonitor(uvm_monitor):
+    """Follows i_rst_n and o_irq, and checks the port rules of reset: every ready
+    and valid low in reset, ADC tready and DAC tvalid high out of it."""
+
+    def bind(self, dut, build, errors):
+        self.dut = dut
+        self.build = build
+        self.errors = errors
+        self.reset_cycles = set()
+        self.reset_start = None
+        self.reset_release = None
+        self.epoch_first = None
+        self.irq = []
+
+    def sample_reset(self, cycle):
+        reset_n = value_of(self.dut.i_rst_n)
+        if reset_n == 0:
+            if cycle - 1 not in self.reset_cycles:
+                self.reset_start = cycle
+                if self.epoch_first is None:
+                    self.epoch_first = cycle + 1
+            self.reset_cycles.add(cycle)
+            self.reset_release = None
+        elif reset_n == 1 and self.reset_release is None and self.reset_cycles:
+            self.reset_release = cycle
+
+    def sample_irq(self, cycle):
+        self.irq.append(value_of(self.dut.o_irq))
+
+    def check_rules(self, cycle):
+        dut = self.dut
+        # Outputs in cycle k follow the reset sampled by edge k-1
+        if cycle - 1 in self.reset_cycles:
+            for name in ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_arready",
+                         "o_s_axil_rvalid", "o_adc_tready", "o_dac_tvalid", "o_res_tvalid", "o_irq",
+                         "o_dac_tdata"):
+                if value_of(getattr(dut, name)) != 0:
+                    self.errors.append(f"cycle {cycle}: {name} is not low in reset")
+        if self.reset_release is not None and cycle > self.reset_release:
+            if value_of(dut.o_adc_tready) != (1 << self.build.n_lines) - 1:
+                self.errors.append(f"cycle {cycle}: o_adc_tready is not high out of reset")
+            if value_of(dut.o_dac_tvalid) != (1 << self.build.n_drive) - 1:
+                self.errors.append(f"cycle {cycle}: o_dac_tvalid is not high out of reset")
 
 
-def _int(handle):
-    value = handle.value
-    try:
-        return int(value)
-    except ValueError:
-        return None
+class EtqEnv(uvm_env):
+    """Agents on every port of etq_top, the model as predictor and the scoreboards.
+
+    Set `dut`, `build` and `log` before the build phase."""
+
+    def build_phase(self):
+        self.axil = AxilAgent("axil", self)
+        self.adc = AdcAgent("adc", self)
+        self.dac = DacAgent("dac", self)
+        self.results = ResultAgent("results", self)
+        self.control = ControlMonitor("control", self)
+        self.predictor = ModelPredictor("predictor", self)
+        self.result_board = ResultBoard("result_board", self)
+        self.dac_board = DacBoard("dac_board", self)
+        self.branch_board = BranchBoard("branch_board", self)
+        self.adc_board = AdcBoard("adc_board", self)
+        self.clock = CycleClock(self.dut.i_clk, CLOCK_NS)
+        self.protocol_errors = []
+        self.started = Event()
+
+    def connect_phase(self):
+        dut = self.dut
+        build = self.build
+        self.axil.monitor.ap.connect(self.predictor.analysis_export)
+        self.results.monitor.ap.connect(self.result_board.analysis_export)
+        self.dac.monitor.ap.connect(self.dac_board.analysis_export)
+        self.dac.monitor.ap.connect(self.branch_board.analysis_export)
+        self.adc.monitor.ap.connect(self.adc_board.analysis_export)
+        self.axil.bind(dut, self.clock)
+        self.results.bind(dut, self.clock, build.n_tones, self.protocol_errors,
+                          lambda: self.control.reset_release)
+        self.control.bind(dut, build, self.protocol_errors)
+        self.adc.bind(dut, build.n_lines, AdcStimulus(build.n_lines), lambda: self.predictor.timebase)
+        self.dac.bind(dut, build.n_drive)
+        self.predictor.log = self.log
+        self.branch_board.n_drive = build.n_drive
+        self.adc_board.n_lines = build.n_lines
+
+    async def run_phase(self):
+        # Sample every port from one loop in a fixed order, so the ADC driver
+        # already knows of a START accepted by the same edge
+        await self.started.wait()
+        clock = self.dut.i_clk
+        while True:
+            await RisingEdge(clock)
+            cycle = self.clock.tick()
+            self.control.sample_reset(cycle)
+            self.axil.monitor.sample(cycle)
+            self.dac.monitor.sample(cycle)
+            self.control.sample_irq(cycle)
+            self.results.monitor.sample(cycle)
+            self.control.check_rules(cycle)
+            self.adc.monitor.sample(cycle)
+            self.adc.driver.drive(cycle + 1)
+            self.dac.driver.drive(cycle + 1)
 
 
 class TopEnv:
-    """Drives and watches every port of etq_top.
+    """Test-facing view of the environment, with the methods that tests call.
+
+    Inside a pyuvm test, give the test's EtqEnv as `uvm_env`. A plain cocotb
+    test gives none, and the environment is then built here and its run phase
+    started by start().
 
     Cycle k is the clock period that ends with rising edge k. Every monitor
-    samples right after the edge, so it sees the values that the edge sampled.
-    """
+    samples right after the edge, so it sees the values that the edge sampled."""
 
-    def __init__(self, dut, build, adc=None, log=None):
+    def __init__(self, dut, build, adc=None, log=None, uvm_env=None):
         self.dut = dut
         self.build = build
         self.log = log or dut._log
-        self.adc = adc or AdcStimulus(build.n_lines)
-        self.cycle = 0
-        self.reset_release = None
-        self.reset_cycles = set()
-        self.writes = []
-        self.write_resps = []
-        self.reads = []
-        self.timebase = Timebase()
-        self.dac = []
-        self.irq = []
-        self.res_ready_low = False
-        self.protocol_errors = []
-        self.edge_cycle = {}
-        self._aw = []
-        self._w = []
-        self._ar = []
-        self._held = None
-        self.dac_ready = None
-        self.dac_stall = {}
-        self.adc_idle_valid = None
-        self.transfers = []
         self.epochs = []
-        self.epoch_first = None
-        self._reference = None
-        self.reset_start = None
+        self.own_phases = uvm_env is None
+        if uvm_env is None:
+            root = uvm_root()
+            root.clear_children()
+            uvm_env = EtqEnv("env", None)
+            uvm_env.dut = dut
+            uvm_env.build = build
+            uvm_env.log = self.log
+            uvm_build_phase.traverse(uvm_env)
+            uvm_connect_phase.traverse(uvm_env)
+        self.uvm = uvm_env
+        self.uvm.log = self.log
+        self.uvm.predictor.log = self.log
+        self.adc = adc or AdcStimulus(build.n_lines)
 
-        bus = axil_bus(dut)
-        self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
-        stream = PortBus(dut, "res", tdata=dut.o_res_tdata, tkeep=dut.o_res_tkeep,
-                         tvalid=dut.o_res_tvalid, tready=dut.i_res_tready)
-        self.stream = AxiStreamSink(stream, dut.i_clk, dut.i_rst_n, reset_active_level=False)
-        for name in ("cocotb.etq_top.s_axil", "cocotb.etq_top.res"):
-            logging.getLogger(name).setLevel(logging.WARNING)
+    # Views of the agents and scoreboards
+    @property
+    def adc(self):
+        return self.uvm.adc.driver.stimulus
+
+    @adc.setter
+    def adc(self, stimulus):
+        self.uvm.adc.driver.stimulus = stimulus
+
+    @property
+    def adc_idle_valid(self):
+        return self.uvm.adc.driver.idle_valid
+
+    @adc_idle_valid.setter
+    def adc_idle_valid(self, function):
+        self.uvm.adc.driver.idle_valid = function
+
+    @property
+    def dac_ready(self):
+        return self.uvm.dac.driver.ready
+
+    @dac_ready.setter
+    def dac_ready(self, function):
+        self.uvm.dac.driver.ready = function
+
+    @property
+    def dac_stall(self):
+        return self.uvm.dac.driver.stall
+
+    @property
+    def axil(self):
+        return self.uvm.axil.driver.master
+
+    @property
+    def stream(self):
+        return self.uvm.results.sink
+
+    @property
+    def cycle(self):
+        return self.uvm.clock.cycle
+
+    @property
+    def edge_cycle(self):
+        return self.uvm.clock.edge_cycle
+
+    @property
+    def writes(self):
+        return self.uvm.predictor.writes
+
+    @property
+    def write_resps(self):
+        return self.uvm.predictor.write_resps
+
+    @property
+    def reads(self):
+        return self.uvm.predictor.reads
+
+    @property
+    def timebase(self):
+        return self.uvm.predictor.timebase
+
+    @property
+    def dac(self):
+        return self.uvm.dac_board.trace
+
+    @property
+    def irq(self):
+        return self.uvm.control.irq
+
+    @property
+    def reset_cycles(self):
+        return self.uvm.control.reset_cycles
+
+    @property
+    def reset_start(self):
+        return self.uvm.control.reset_start
+
+    @property
+    def reset_release(self):
+        return self.uvm.control.reset_release
+
+    @property
+    def epoch_first(self):
+        return self.uvm.control.epoch_first
+
+    @property
+    def protocol_errors(self):
+        return self.uvm.protocol_errors
+
+    @property
+    def transfers(self):
+        return self.uvm.results.monitor.transfers
+
+    @property
+    def res_ready_low(self):
+        return self.uvm.results.monitor.ready_low
 
     # Bring the block out of reset
     async def start(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_adc_tdata.value = 0
-        dut.i_adc_tvalid.value = (1 << self.build.n_lines) - 1
-        dut.i_dac_tready.value = (1 << self.build.n_drive) - 1
+        self.uvm.adc.driver.idle()
+        self.uvm.dac.driver.idle()
+        if self.own_phases:
+            uvm_run_phase.traverse(self.uvm)
         Clock(dut.i_clk, CLOCK_NS, unit="ns").start()
-        cocotb.start_soon(self._monitor())
+        self.uvm.started.set()
         await ClockCycles(dut.i_clk, RESET_CYCLES)
         dut.i_rst_n.value = 1
         await ClockCycles(dut.i_clk, 3)
@@ -125,22 +291,15 @@ class TopEnv:
         dut.i_rst_n.value = 0
         await ClockCycles(dut.i_clk, 2)
         epoch = Epoch(self, self.reset_start)
-        while not self.stream.empty():
-            epoch.frames.append(self.stream.recv_nowait(compact=False))
+        epoch.frames = self.uvm.results.monitor.frames()
         self.epochs.append(epoch)
         self.log.info(f"cycle {self.reset_start}: reset asserted, epoch of cycles {epoch.first_cycle} to"
                       f" {epoch.last_cycle} kept with {len(epoch.writes)} writes")
-        self.epoch_first = self.reset_start + 1
-        self.writes = []
-        self.write_resps = []
-        self.reads = []
-        self.timebase = Timebase()
-        self.dac_stall = {}
-        self.res_ready_low = False
-        self.transfers = []
-        self._aw = []
-        self._w = []
-        self._ar = []
+        self.uvm.control.epoch_first = self.reset_start + 1
+        self.uvm.predictor.new_epoch()
+        self.uvm.dac.driver.stall = {}
+        self.uvm.results.monitor.new_epoch()
+        self.uvm.axil.monitor.clear()
         await ClockCycles(dut.i_clk, max(cycles - 2, 0))
         if release is None:
             dut.i_rst_n.value = 1
@@ -155,122 +314,13 @@ class TopEnv:
 
     async def run(self, body, max_cycles):
         """Run a test body under a cycle watchdog."""
-        task = cocotb.start_soon(body)
-        expiry = ClockCycles(self.dut.i_clk, max_cycles)
-        done = await First(task, expiry)
-        if done is expiry:
-            task.cancel()
-            raise WatchdogExpired(f"cycle watchdog: test did not finish within {max_cycles} cycles")
-        return task.result()
+        return await with_watchdog(self.dut.i_clk, body, max_cycles)
 
-    # Watch the ports and drive the ADC
-    async def _monitor(self):
-        dut = self.dut
-        n_lines = self.build.n_lines
-        clock = dut.i_clk
-        while True:
-            await RisingEdge(clock)
-            self.cycle += 1
-            cycle = self.cycle
-            self.edge_cycle[get_sim_time()] = cycle
-            if self._reference is None:
-                self._reference = (get_sim_time(unit="ps"), cycle)
-            reset_n = _int(dut.i_rst_n)
-            if reset_n == 0:
-                if cycle - 1 not in self.reset_cycles:
-                    self.reset_start = cycle
-                    if self.epoch_first is None:
-                        self.epoch_first = cycle + 1
-                self.reset_cycles.add(cycle)
-                self.reset_release = None
-            elif reset_n == 1 and self.reset_release is None and self.reset_cycles:
-                self.reset_release = cycle
+    # Access registers through the register agent
+    async def request(self, kind, addr=0, data=0, accesses=None, **options):
+        item = RegItem(kind=kind, addr=addr, data=data, accesses=accesses, **options)
+        return await send(self.uvm.axil.seqr, item)
 
-            # Log register handshakes
-            if _int(dut.i_s_axil_awvalid) == 1 and _int(dut.o_s_axil_awready) == 1:
-                self._aw.append((cycle, _int(dut.i_s_axil_awaddr)))
-            if _int(dut.i_s_axil_wvalid) == 1 and _int(dut.o_s_axil_wready) == 1:
-                self._w.append((cycle, _int(dut.i_s_axil_wdata)))
-            while self._aw and self._w:
-                (aw_cycle, addr), (w_cycle, data) = self._aw.pop(0), self._w.pop(0)
-                accepted = max(aw_cycle, w_cycle)
-                self.writes.append((accepted, addr, data))
-                if addr == rm.REG_CTRL:
-                    self.timebase.ctrl(accepted, data)
-                    self.log.info(f"cycle {accepted}: CTRL write {data:#x} accepted")
-            if _int(dut.o_s_axil_bvalid) == 1 and _int(dut.i_s_axil_bready) == 1:
-                self.write_resps.append((cycle, _int(dut.o_s_axil_bresp)))
-            if _int(dut.i_s_axil_arvalid) == 1 and _int(dut.o_s_axil_arready) == 1:
-                self._ar.append((cycle, _int(dut.i_s_axil_araddr)))
-            if _int(dut.o_s_axil_rvalid) == 1 and _int(dut.i_s_axil_rready) == 1 and self._ar:
-                ar_cycle, addr = self._ar.pop(0)
-                self.reads.append((ar_cycle, cycle, addr, _int(dut.o_s_axil_rdata), _int(dut.o_s_axil_rresp)))
-
-            # Capture converter and stream ports
-            self.dac.append(_int(dut.o_dac_tdata))
-            self.irq.append(_int(dut.o_irq))
-            self._check_stream(cycle)
-            self._check_ready_valid(cycle)
-
-            # Drive the ADC word of the next cycle
-            following = cycle + 1
-            if self.timebase.run_at(following) is not None:
-                word = self.timebase.word(following)
-                value = 0
-                valid = 0
-                for line in range(n_lines):
-                    value |= rm.pack_word(self.adc.port_word(line, word)) << (128 * line)
-                    valid |= int(self.adc.word_valid(line, word)) << line
-            else:
-                value = 0
-                valid = (1 << n_lines) - 1 if self.adc_idle_valid is None else self.adc_idle_valid(following)
-            dut.i_adc_tdata.value = value
-            dut.i_adc_tvalid.value = valid
-
-            # Drive DAC tready of the next cycle
-            if self.dac_ready is not None:
-                ready = self.dac_ready(following)
-                dut.i_dac_tready.value = ready
-                for channel in range(self.build.n_drive):
-                    if not ready >> channel & 1:
-                        self.dac_stall.setdefault(channel, []).append(following)
-
-    def _check_stream(self, cycle):
-        dut = self.dut
-        valid = _int(dut.o_res_tvalid)
-        ready = _int(dut.i_res_tready)
-        if ready == 0 and self.reset_release is not None and cycle > self.reset_release:
-            self.res_ready_low = True
-        # A transfer is held only out of reset, and reset may withdraw it
-        if self.reset_release is None or cycle <= self.reset_release:
-            self._held = None
-            return
-        if valid == 1 and ready == 1:
-            keep = _int(dut.o_res_tkeep)
-            self.transfers.append((cycle, None if keep is None else bin(keep).count("1") // 16))
-        if self._held is not None:
-            if valid != 1 or (_int(dut.o_res_tdata), _int(dut.o_res_tkeep)) != self._held:
-                self.protocol_errors.append(f"cycle {cycle}: result transfer changed before it was accepted")
-            self._held = None
-        if valid == 1 and ready == 0:
-            self._held = (_int(dut.o_res_tdata), _int(dut.o_res_tkeep))
-
-    def _check_ready_valid(self, cycle):
-        dut = self.dut
-        # Outputs in cycle k follow the reset sampled by edge k-1
-        if cycle - 1 in self.reset_cycles:
-            for name in ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_arready",
-                         "o_s_axil_rvalid", "o_adc_tready", "o_dac_tvalid", "o_res_tvalid", "o_irq",
-                         "o_dac_tdata"):
-                if _int(getattr(dut, name)) != 0:
-                    self.protocol_errors.append(f"cycle {cycle}: {name} is not low in reset")
-        if self.reset_release is not None and cycle > self.reset_release:
-            if _int(dut.o_adc_tready) != (1 << self.build.n_lines) - 1:
-                self.protocol_errors.append(f"cycle {cycle}: o_adc_tready is not high out of reset")
-            if _int(dut.o_dac_tvalid) != (1 << self.build.n_drive) - 1:
-                self.protocol_errors.append(f"cycle {cycle}: o_dac_tvalid is not high out of reset")
-
-    # Access registers
     async def perform(self, script):
         """Carry out a script's writes and waits in order."""
         for kind, a, b in script.ops:
@@ -281,11 +331,20 @@ class TopEnv:
         script.ops = []
 
     async def write(self, addr, data):
-        return await self.axil.write(addr, (data & 0xFFFFFFFF).to_bytes(4, "little"))
+        item = await self.request("write", addr, data)
+        return item.resp
 
     async def read(self, addr):
-        resp = await self.axil.read(addr, 4)
-        return int.from_bytes(resp.data, "little"), int(resp.resp)
+        item = await self.request("read", addr)
+        return item.data, item.resp
+
+    async def write_many(self, writes, in_flight=IN_FLIGHT):
+        """Writes in order through the master, up to `in_flight` at once."""
+        await self.request("write_many", accesses=writes, in_flight=in_flight)
+
+    async def read_many(self, addrs):
+        """Reads in order through the master, several in flight. Returns (data, resp) pairs."""
+        return (await self.request("read_many", accesses=addrs)).results
 
     async def raw_write(self, addr, data):
         """One write driven on the pins from the current cycle, AW and W together.
@@ -296,81 +355,22 @@ class TopEnv:
 
     async def raw_read(self, addr):
         """One read driven on the pins from the current cycle."""
-        dut = self.dut
-        dut.i_s_axil_araddr.value = addr
-        dut.i_s_axil_arprot.value = 0
-        dut.i_s_axil_arvalid.value = 1
-        for _ in range(HANDSHAKE_LIMIT + 1):
-            await RisingEdge(dut.i_clk)
-            if _int(dut.o_s_axil_arready) == 1:
-                dut.i_s_axil_arvalid.value = 0
-                break
-        else:
-            raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
-        for _ in range(HANDSHAKE_LIMIT + 1):
-            await RisingEdge(dut.i_clk)
-            if _int(dut.o_s_axil_rvalid) == 1 and _int(dut.i_s_axil_rready) == 1:
-                data, resp = _int(dut.o_s_axil_rdata), _int(dut.o_s_axil_rresp)
-                break
-        else:
-            raise RuntimeError(f"read {addr:#07x} not answered within {HANDSHAKE_LIMIT} cycles")
-        await RisingEdge(dut.i_clk)
-        _drain(self.axil.read_if.r_channel)
-        return data, resp
-
-    def edge(self):
-        """Number of the latest rising edge, from the simulation time. Right after
-        an edge it is that edge's cycle, whether or not the monitor has run yet."""
-        time, cycle = self._reference
-        return cycle + round(get_sim_time(unit="ps") - time) // (CLOCK_NS * 1000)
-
-    async def to_edge(self, cycle):
-        """Wait for rising edge `cycle`, so that what is driven next lands in cycle + 1."""
-        while self.edge() < cycle:
-            await RisingEdge(self.dut.i_clk)
-        if self.edge() != cycle:
-            raise RuntimeError(f"edge {cycle} has passed, now at edge {self.edge()}")
+        item = await self.request("raw_read", addr)
+        return item.data, item.resp
 
     async def write_burst(self, writes):
         """Writes driven on the pins back to back, each offered in the cycle after the
         previous one is accepted. Returns the cycles of acceptance."""
-        dut = self.dut
-        accepted = []
-        responses = len(self.write_resps)
-        for addr, data in writes:
-            dut.i_s_axil_awaddr.value = addr
-            dut.i_s_axil_awprot.value = 0
-            dut.i_s_axil_awvalid.value = 1
-            dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
-            dut.i_s_axil_wstrb.value = 0xF
-            dut.i_s_axil_wvalid.value = 1
-            aw_done = w_done = False
-            waited = 0
-            while not (aw_done and w_done):
-                await RisingEdge(dut.i_clk)
-                # The master's B queue holds two responses, so take them as they come
-                _drain(self.axil.write_if.b_channel)
-                waited += 1
-                if not aw_done and _int(dut.o_s_axil_awready) == 1:
-                    aw_done = True
-                    dut.i_s_axil_awvalid.value = 0
-                if not w_done and _int(dut.o_s_axil_wready) == 1:
-                    w_done = True
-                    dut.i_s_axil_wvalid.value = 0
-                if waited > HANDSHAKE_LIMIT:
-                    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
-            accepted.append(self.edge())
-        waited = 0
-        while len(self.write_resps) < responses + len(writes):
-            await RisingEdge(dut.i_clk)
-            _drain(self.axil.write_if.b_channel)
-            waited += 1
-            if waited > HANDSHAKE_LIMIT:
-                raise RuntimeError(f"{responses + len(writes) - len(self.write_resps)} write responses missing"
-                                   f" after {HANDSHAKE_LIMIT} cycles, bready {_int(dut.i_s_axil_bready)}")
-        await RisingEdge(dut.i_clk)
-        _drain(self.axil.write_if.b_channel)
-        return accepted
+        return (await self.request("burst", accesses=writes)).accepted
+
+    def edge(self):
+        """Number of the latest rising edge, from the simulation time. Right after
+        an edge it is that edge's cycle, whether or not the monitor has run yet."""
+        return self.uvm.clock.edge()
+
+    async def to_edge(self, cycle):
+        """Wait for rising edge `cycle`, so that what is driven next lands in cycle + 1."""
+        await self.uvm.clock.to_edge(cycle)
 
     async def until_word(self, word):
         """Wait for the first cycle in which the timebase reads `word`."""
@@ -387,27 +387,8 @@ class TopEnv:
     # Collect received data
     def received_records(self):
         """Records taken from the stream, as (cycle, record) per tone in arrival order."""
-        per_tone = {tone: [] for tone in range(self.build.n_tones)}
-        while not self.stream.empty():
-            frame = self.stream.recv_nowait(compact=False)
-            cycle = self.edge_cycle.get(frame.sim_time_start)
-            data = bytes(frame.tdata)
-            keep = list(frame.tkeep)
-            for tone in range(len(data) // 16):
-                slot_keep = keep[16 * tone:16 * tone + 16]
-                slot = int.from_bytes(data[16 * tone:16 * tone + 16], "little")
-                if all(slot_keep):
-                    if tone >= self.build.n_tones:
-                        self.protocol_errors.append(f"cycle {cycle}: slot {tone} of an absent tone is filled")
-                        continue
-                    per_tone[tone].append((cycle, rm.Record.unpack(slot)))
-                elif any(slot_keep):
-                    self.protocol_errors.append(f"cycle {cycle}: slot {tone} has a partial tkeep")
-                elif slot:
-                    self.protocol_errors.append(f"cycle {cycle}: unfilled slot {tone} has nonzero tdata")
-            if not any(keep):
-                self.protocol_errors.append(f"cycle {cycle}: transfer with no filled slot")
-        return per_tone
+        self.uvm.results.monitor.collect()
+        return self.uvm.result_board.take(self.build.n_tones)
 
     def dac_word(self, cycle, channel):
         value = self.dac[cycle - 1]
@@ -423,8 +404,7 @@ class TopEnv:
                        "reads": self.reads, "irq": self.irq, "first_cycle": self.check_from()}, handle)
 
     def model(self):
-        return BlockModel(self.build, self.writes, self.adc, self.cycle, dac_stall=self.dac_stall,
-                          res_stall=self.res_ready_low)
+        return self.uvm.predictor.model(self.build, self.adc, self.cycle, self.dac_stall, self.res_ready_low)
 
 
 async def verify(env, name, check_values=False):
@@ -440,13 +420,14 @@ async def verify(env, name, check_values=False):
     model = env.model()
     log.info(f"model: predicting {horizon} cycles from {len(env.writes)} writes")
     received = env.received_records()
-    results = ResultScoreboard(log, env.build, model.readout(), received, stalled=env.res_ready_low)
+    boards = env.uvm
+    results = boards.result_board.check(log, env.build, model.readout(), received, env.res_ready_low)
     prediction = model.predict(results.observed)
     for note in prediction.notes:
         log.info(f"model: {note}")
     first = env.check_from()
-    dac = DacScoreboard(log, prediction, env, first_cycle=first)
-    branch = BranchScoreboard(log, prediction, dac)
+    dac = boards.dac_board.check(log, prediction, env, first)
+    branch = boards.branch_board.check(log, prediction, dac)
     other = Checker(log, "ports")
     for error in env.protocol_errors:
         other.fail(error)
@@ -475,7 +456,9 @@ async def verify(env, name, check_values=False):
     if delays:
         log.info(f"results: stream transfer {min(delays)} to {max(delays)} cycles after the close word")
     log.info(f"dac: {dac.compared} samples compared, {dac.played} inside pulses")
-    log.info(f"branch: {branch.satisfied} arms satisfied, {branch.actions} actions seen")
+    log.info(f"branch: {branch.satisfied} arms satisfied, {branch.actions} actions seen,"
+             f" {sum(boards.branch_board.edges.values())} rises from zero on the DAC")
+    log.info(f"adc: {boards.adc_board.accepted} words accepted, {boards.adc_board.gaps} with tvalid low")
     verdicts = [checker.summary() for checker in (results, dac, branch, other)]
     failures = sum(len(checker.failures) for checker in (results, dac, branch, other))
     assert all(verdicts), f"{failures} mismatches against the model"

@@ -1,6 +1,7 @@
 """Scoreboards of the top-level tests: results, DAC words, branches, counters."""
 
 import numpy as np
+from pyuvm import uvm_subscriber
 
 from model import regmap as rm
 from model.dsp import PLAYER_TOLERANCE
@@ -223,3 +224,79 @@ def check_irq_trace(env, prediction, checker, first, last):
         if got is None or not must <= bool(got) <= may:
             checker.fail(f"cycle {cycle}: o_irq is {got}, expected {int(must)}" + (" or 1" if may != must else ""))
     env.log.info(f"o_irq: {last - first + 1} cycles checked, high in {high}")
+
+
+# Subscribers of the environment's monitors
+
+class ResultBoard(uvm_subscriber):
+    """Takes the records that the stream monitor publishes, per tone in arrival
+    order, and checks them against the model's windows."""
+
+    def build_phase(self):
+        self.received = {}
+
+    def write(self, item):
+        self.received.setdefault(item.tone, []).append((item.cycle, item.record))
+
+    def take(self, n_tones):
+        """Records received since the last call, as (cycle, record) per tone."""
+        taken = {tone: self.received.get(tone, []) for tone in range(n_tones)}
+        self.received = {}
+        return taken
+
+    def check(self, log, build, windows, received, stalled):
+        return ResultScoreboard(log, build, windows, received, stalled=stalled)
+
+
+class DacBoard(uvm_subscriber):
+    """Keeps the DAC port of every cycle and checks every sample against the model."""
+
+    def build_phase(self):
+        self.trace = []
+
+    def write(self, item):
+        self.trace.append(item.tdata)
+
+    def check(self, log, prediction, env, first_cycle, last_cycle=None):
+        return DacScoreboard(log, prediction, env, first_cycle=first_cycle, last_cycle=last_cycle)
+
+
+class BranchBoard(uvm_subscriber):
+    """Counts the pulse edges seen on each DAC channel, and checks that every
+    action of a satisfied branch shows on the DAC as the model predicts."""
+
+    def build_phase(self):
+        self.n_drive = 0
+        self.edges = {}
+        self._active = {}
+
+    def write(self, item):
+        if item.tdata is None:
+            return
+        for channel in range(self.n_drive):
+            active = bool(item.tdata >> (128 * channel) & ((1 << 128) - 1))
+            if active and not self._active.get(channel, False):
+                self.edges[channel] = self.edges.get(channel, 0) + 1
+            self._active[channel] = active
+
+    def check(self, log, prediction, dac):
+        return BranchScoreboard(log, prediction, dac)
+
+
+class AdcBoard(uvm_subscriber):
+    """Counts the ADC words the block accepts and the cycles with a line's tvalid low."""
+
+    def build_phase(self):
+        self.accepted = 0
+        self.gaps = 0
+        self.n_lines = 0
+
+    def write(self, item):
+        if item.tvalid is None or item.tready is None:
+            return
+        for line in range(self.n_lines):
+            if item.tready >> line & 1:
+                if item.tvalid >> line & 1:
+                    self.accepted += 1
+                else:
+                    self.gaps += 1
