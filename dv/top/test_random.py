@@ -3,10 +3,11 @@
 import itertools
 import os
 
-import cocotb
 import numpy as np
+import pyuvm
 
-from env import TopEnv, verify
+from base_test import TopSequence, TopTest
+from env import verify
 from model import regmap as rm
 from model.script import Script
 from model.stimulus import AdcStimulus
@@ -132,73 +133,85 @@ def summary(env, prediction):
                  f" {late} late, {illegal} illegal, {len(prediction.dropped_starts)} collisions")
 
 
-@cocotb.test()
-async def random_programs(dut):
+class RandomProgramsSequence(TopSequence):
+    async def body(self):
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        rng = np.random.default_rng(seed)
+        env = self.bench(AdcStimulus(BUILD.n_lines, adc_signals(rng, RUN_WORDS + 100)))
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            load_setup(s, rng)
+            counts = load_programs(s, rng, RUN_WORDS)
+            env.log.info(f"seed {seed}: instructions per queue {counts}")
+            await env.perform(s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            await env.until_word(RUN_WORDS)
+            summary(env, await verify(env, "random_programs"))
+
+        await env.run(steps(), max_cycles=40000)
+
+
+@pyuvm.test()
+class random_programs(TopTest):
     """Random windows, pulses, retunes, waits and illegal instructions on four tones and channels."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-    rng = np.random.default_rng(seed)
-    env = TopEnv(dut, BUILD, AdcStimulus(BUILD.n_lines, adc_signals(rng, RUN_WORDS + 100)))
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        load_setup(s, rng)
-        counts = load_programs(s, rng, RUN_WORDS)
-        env.log.info(f"seed {seed}: instructions per queue {counts}")
-        await env.perform(s)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        await env.until_word(RUN_WORDS)
-        summary(env, await verify(env, "random_programs"))
-
-    await env.run(body(), max_cycles=40000)
+    sequence = RandomProgramsSequence
 
 
-@cocotb.test()
-async def random_stops_gaps_and_stalls(dut):
+class RandomStopsGapsAndStallsSequence(TopSequence):
+    async def body(self):
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 1000
+        rng = np.random.default_rng(seed)
+        first_words = 300
+        valid = {line: rng.random(first_words + 600) > 0.02 for line in range(BUILD.n_lines)}
+        env = self.bench(AdcStimulus(BUILD.n_lines, adc_signals(rng, first_words + 600), valid))
+        stall_mask = (1 << BUILD.n_drive) - 1
+        env.dac_ready = lambda cycle: stall_mask & ~(1 << (cycle % 53)) if cycle % 7 == 0 else stall_mask
+        env.stream.set_pause_generator(itertools.cycle([False] * 40 + [True] * 14))
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            load_setup(s, rng)
+            counts = load_programs(s, rng, first_words)
+            env.log.info(f"seed {seed}: first run instructions per queue {counts}")
+            await env.perform(s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            await env.until_word(first_words)
+
+            # Stop, and start again at once, so the start waits for the drain
+            await env.write(rm.REG_CTRL, rm.CTRL_STOP)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            status, _ = await env.read(rm.REG_STATUS)
+            env.log.info(f"STATUS {status:#x} during the drain")
+            assert status & 0x6 == 0x6, f"STATUS {status:#x} in the drain lacks STOPPING or START_HELD"
+            while len(env.timebase.runs) < 2 or env.timebase.run_at(env.cycle + 1) is not env.timebase.runs[1]:
+                await env.cycles(1)
+            env.log.info(f"second run reads W = 0 in cycle {env.timebase.runs[1].w0}")
+
+            # Push while running, some instructions too close to be on time
+            for index in range(40):
+                word = env.timebase.word(env.cycle) + int(rng.integers(8, 70))
+                sample = 8 * word + int(rng.integers(8))
+                if index % 2:
+                    channel = CHANNELS[int(rng.integers(len(CHANNELS)))]
+                    instr = rm.play(sample, int(rng.integers(4)))
+                    s.push_drive(channel, instr)
+                else:
+                    tone = TONES[int(rng.integers(len(TONES)))]
+                    s.push_tone(tone, rm.window(sample, int(rng.integers(1, 120))))
+                await env.perform(s)
+            await env.until_word(env.timebase.word(env.cycle) + 100)
+            summary(env, await verify(env, "random_stops_gaps_and_stalls"))
+
+        await env.run(steps(), max_cycles=50000)
+
+
+@pyuvm.test()
+class random_stops_gaps_and_stalls(TopTest):
     """Two runs joined by a START held in the drain, pushes while running, ADC gaps,
     DAC tready low and a stalling result stream."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 1000
-    rng = np.random.default_rng(seed)
-    first_words = 300
-    valid = {line: rng.random(first_words + 600) > 0.02 for line in range(BUILD.n_lines)}
-    env = TopEnv(dut, BUILD, AdcStimulus(BUILD.n_lines, adc_signals(rng, first_words + 600), valid))
-    stall_mask = (1 << BUILD.n_drive) - 1
-    env.dac_ready = lambda cycle: stall_mask & ~(1 << (cycle % 53)) if cycle % 7 == 0 else stall_mask
-    env.stream.set_pause_generator(itertools.cycle([False] * 40 + [True] * 14))
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        load_setup(s, rng)
-        counts = load_programs(s, rng, first_words)
-        env.log.info(f"seed {seed}: first run instructions per queue {counts}")
-        await env.perform(s)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        await env.until_word(first_words)
-
-        # Stop, and start again at once, so the start waits for the drain
-        await env.write(rm.REG_CTRL, rm.CTRL_STOP)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        status, _ = await env.read(rm.REG_STATUS)
-        env.log.info(f"STATUS {status:#x} during the drain")
-        assert status & 0x6 == 0x6, f"STATUS {status:#x} in the drain lacks STOPPING or START_HELD"
-        while len(env.timebase.runs) < 2 or env.timebase.run_at(env.cycle + 1) is not env.timebase.runs[1]:
-            await env.cycles(1)
-        env.log.info(f"second run reads W = 0 in cycle {env.timebase.runs[1].w0}")
-
-        # Push while running, some instructions too close to be on time
-        for index in range(40):
-            word = env.timebase.word(env.cycle) + int(rng.integers(8, 70))
-            sample = 8 * word + int(rng.integers(8))
-            if index % 2:
-                channel = CHANNELS[int(rng.integers(len(CHANNELS)))]
-                instr = rm.play(sample, int(rng.integers(4)))
-                s.push_drive(channel, instr)
-            else:
-                tone = TONES[int(rng.integers(len(TONES)))]
-                s.push_tone(tone, rm.window(sample, int(rng.integers(1, 120))))
-            await env.perform(s)
-        await env.until_word(env.timebase.word(env.cycle) + 100)
-        summary(env, await verify(env, "random_stops_gaps_and_stalls"))
-
-    await env.run(body(), max_cycles=50000)
+    sequence = RandomStopsGapsAndStallsSequence
