@@ -2,10 +2,11 @@
 
 import os
 
-import cocotb
 import numpy as np
+import pyuvm
 
-from env import TopEnv, verify
+from base_test import TopSequence, TopTest
+from env import verify
 from model import regmap as rm
 from model.script import Script
 from model.stimulus import AdcStimulus
@@ -71,15 +72,15 @@ def fill_windows(rng, program, lengths, end_sample):
     assert not missing, f"tone {program.tone}: lengths {missing} do not fit the span"
 
 
-async def run_accuracy(dut, name, rng, signals, frequencies, phases=None):
+async def run_accuracy(sequence, name, rng, signals, frequencies, phases=None):
     """Windows of every length on every tone over one input, checked against the model."""
     words = span_words()
     adc = AdcStimulus(BUILD.n_lines, signals)
-    env = TopEnv(dut, BUILD, adc)
+    env = sequence.bench(adc)
     await env.start()
     phases = phases or {}
 
-    async def body():
+    async def steps():
         s = Script(BUILD)
         programs = []
         for tone in range(BUILD.n_tones):
@@ -114,56 +115,74 @@ async def run_accuracy(dut, name, rng, signals, frequencies, phases=None):
                          f" largest |I| or |Q| {by_length[('size', length)]:.3f} of the full-scale integral")
         env.log.info(f"{name}: {describe_worst(prediction)}")
 
-    await env.run(body(), max_cycles=80000)
+    await env.run(steps(), max_cycles=80000)
 
 
 def sinusoid(n, freq, amplitude=32767.0, phase=0.0):
     return amplitude * np.cos(2 * np.pi * rm.signed(freq, 32) / 2**32 * n + phase)
 
 
-@cocotb.test()
-async def test_integral_random_input(dut):
+class IntegralRandomInputSequence(TopSequence):
+    async def body(self):
+        rng = np.random.default_rng(SEED)
+        n = 8 * span_words()
+        signals = {line: rng.integers(-32768, 32768, n) for line in range(BUILD.n_lines)}
+        frequencies = [random_frequency(rng, negative=bool(tone % 2)) for tone in range(BUILD.n_tones)]
+        await run_accuracy(self, "integral_random_input", rng, signals, frequencies)
+
+
+@pyuvm.test()
+class test_integral_random_input(TopTest):
     """Uniform random input over the whole 16-bit range."""
-    rng = np.random.default_rng(SEED)
-    n = 8 * span_words()
-    signals = {line: rng.integers(-32768, 32768, n) for line in range(BUILD.n_lines)}
-    frequencies = [random_frequency(rng, negative=bool(tone % 2)) for tone in range(BUILD.n_tones)]
-    await run_accuracy(dut, "integral_random_input", rng, signals, frequencies)
+
+    sequence = IntegralRandomInputSequence
 
 
-@cocotb.test()
-async def test_integral_sinusoidal_input(dut):
+class IntegralSinusoidalInputSequence(TopSequence):
+    async def body(self):
+        rng = np.random.default_rng(SEED + 1)
+        n = np.arange(8 * span_words())
+        signals = {}
+        frequencies = [random_frequency(rng) for _ in range(BUILD.n_tones)]
+        for line in range(BUILD.n_lines):
+            carrier = random_frequency(rng, negative=bool(line % 2))
+            signals[line] = clip16(sinusoid(n, carrier, phase=rng.uniform(0, 6.3)))
+            for tone in tones_of_line(line)[::2]:
+                frequencies[tone] = carrier
+        await run_accuracy(self, "integral_sinusoidal_input", rng, signals, frequencies)
+
+
+@pyuvm.test()
+class test_integral_sinusoidal_input(TopTest):
     """A full-scale sinusoid per line. Even tones sit on its frequency, so their
     integrals grow at the largest rate, and odd tones are elsewhere."""
-    rng = np.random.default_rng(SEED + 1)
-    n = np.arange(8 * span_words())
-    signals = {}
-    frequencies = [random_frequency(rng) for _ in range(BUILD.n_tones)]
-    for line in range(BUILD.n_lines):
-        carrier = random_frequency(rng, negative=bool(line % 2))
-        signals[line] = clip16(sinusoid(n, carrier, phase=rng.uniform(0, 6.3)))
-        for tone in tones_of_line(line)[::2]:
-            frequencies[tone] = carrier
-    await run_accuracy(dut, "integral_sinusoidal_input", rng, signals, frequencies)
+
+    sequence = IntegralSinusoidalInputSequence
 
 
-@cocotb.test()
-async def test_integral_full_scale_input(dut):
+class IntegralFullScaleInputSequence(TopSequence):
+    async def body(self):
+        rng = np.random.default_rng(SEED + 2)
+        n = np.arange(8 * span_words())
+        signals = {0: np.full(len(n), -32768)}
+        frequencies = [random_frequency(rng) for _ in range(BUILD.n_tones)]
+        phases = {}
+        for k, tone in enumerate(tones_of_line(0)[::2]):
+            frequencies[tone] = 0
+            phases[tone] = [0, 0x4000_0000, 0x8000_0000, 0xC000_0000][k % 4]
+        if BUILD.n_lines > 1:
+            square = rm.freq_word(0.125)
+            signals[1] = np.where(sinusoid(n, square, phase=0.1) >= 0, 32767, -32768)
+            for k, tone in enumerate(tones_of_line(1)[::2]):
+                frequencies[tone] = square
+                phases[tone] = (int(0.1 / (2 * np.pi) * 2**32) + k * 0x4000_0000) & 0xFFFFFFFF
+        await run_accuracy(self, "integral_full_scale_input", rng, signals, frequencies, phases)
+
+
+@pyuvm.test()
+class test_integral_full_scale_input(TopTest):
     """Full-scale input: the most negative sample on line 0 and a full-scale square
     wave on line 1. Even tones see it at full strength (F = 0 on line 0, the
     square wave's frequency on line 1) with I or Q at the full-scale integral."""
-    rng = np.random.default_rng(SEED + 2)
-    n = np.arange(8 * span_words())
-    signals = {0: np.full(len(n), -32768)}
-    frequencies = [random_frequency(rng) for _ in range(BUILD.n_tones)]
-    phases = {}
-    for k, tone in enumerate(tones_of_line(0)[::2]):
-        frequencies[tone] = 0
-        phases[tone] = [0, 0x4000_0000, 0x8000_0000, 0xC000_0000][k % 4]
-    if BUILD.n_lines > 1:
-        square = rm.freq_word(0.125)
-        signals[1] = np.where(sinusoid(n, square, phase=0.1) >= 0, 32767, -32768)
-        for k, tone in enumerate(tones_of_line(1)[::2]):
-            frequencies[tone] = square
-            phases[tone] = (int(0.1 / (2 * np.pi) * 2**32) + k * 0x4000_0000) & 0xFFFFFFFF
-    await run_accuracy(dut, "integral_full_scale_input", rng, signals, frequencies, phases)
+
+    sequence = IntegralFullScaleInputSequence

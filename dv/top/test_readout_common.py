@@ -37,19 +37,15 @@ def random_frequency(rng, negative=None):
 
 async def load(env, script):
     """Perform a script's writes back to back in order, a few in flight at once."""
-    in_flight = []
+    writes = []
     for kind, a, b in script.ops:
         if kind == "wait":
-            for event in in_flight:
-                await event.wait()
-            in_flight = []
+            await env.write_many(writes, OUTSTANDING_WRITES)
+            writes = []
             await env.cycles(a)
             continue
-        if len(in_flight) >= OUTSTANDING_WRITES:
-            await in_flight.pop(0).wait()
-        in_flight.append(env.axil.init_write(a, (b & 0xFFFFFFFF).to_bytes(4, "little")))
-    for event in in_flight:
-        await event.wait()
+        writes.append((a, b))
+    await env.write_many(writes, OUTSTANDING_WRITES)
     script.ops = []
 
 
