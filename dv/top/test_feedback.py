@@ -1,7 +1,8 @@
 """Feedback latency sweeps at the ports of etq_top."""
 
-import cocotb
+import pyuvm
 
+from base_test import TopSequence, TopTest
 from test_feedback_lib import (BUILD, LAST_ENTRY, Bench, check_plan, close_words_of, measure, report,
                                run_bench, summarize_by)
 
@@ -24,9 +25,9 @@ def tones_with(bench, last, count):
     return [last] + [int(t) for t in chosen]
 
 
-async def run_sweep(dut, bench, name, key=None, key_label=None):
+async def run_sweep(sequence, bench, name, key=None, key_label=None):
     """Run, check the program against the model, measure and report every start."""
-    env, prediction = await run_bench(dut, bench, name)
+    env, prediction = await run_bench(sequence, bench, name)
     problems = check_plan(env, bench, prediction)
     figures, _ = measure(env, prediction, close_words_of(bench, prediction))
     failures = report(env, figures, name)
@@ -73,17 +74,23 @@ def plan_tone_count():
     return bench
 
 
-@cocotb.test()
-async def latency_tone_count(dut):
+class LatencyToneCountSequence(TopSequence):
+    async def body(self):
+        bench = plan_tone_count()
+        env, _, figures = await run_sweep(self, bench, "latency_tone_count",
+                                          key=lambda f: len(f.arm.tones), key_label="awaited tones")
+        summarize_by(env, figures, "last tone", lambda f: plan_of(bench, f).tags["last_tone"])
+        summarize_by(env, figures, "line of the last tone",
+                     lambda f: "none" if plan_of(bench, f).tags["last_tone"] is None
+                     else BUILD.line_of(plan_of(bench, f).tags["last_tone"]))
+
+
+@pyuvm.test()
+class latency_tone_count(TopTest):
     """One to all awaited tones, the last to close on every tone and on both lines,
     and waits with an empty mask."""
-    bench = plan_tone_count()
-    env, _, figures = await run_sweep(dut, bench, "latency_tone_count",
-                                      key=lambda f: len(f.arm.tones), key_label="awaited tones")
-    summarize_by(env, figures, "last tone", lambda f: plan_of(bench, f).tags["last_tone"])
-    summarize_by(env, figures, "line of the last tone",
-                 lambda f: "none" if plan_of(bench, f).tags["last_tone"] is None
-                 else BUILD.line_of(plan_of(bench, f).tags["last_tone"]))
+
+    sequence = LatencyToneCountSequence
 
 
 def plan_close_offset():
@@ -106,13 +113,19 @@ def plan_close_offset():
     return bench
 
 
-@cocotb.test()
-async def latency_close_offset(dut):
+class LatencyCloseOffsetSequence(TopSequence):
+    async def body(self):
+        bench = plan_close_offset()
+        await run_sweep(self, bench, "latency_close_offset",
+                        key=lambda f: plan_of(bench, f).tags["offset"], key_label="close offset")
+
+
+@pyuvm.test()
+class latency_close_offset(TopTest):
     """The last sample of the last window at offsets 0 to 7, for windows of 1, 8 and
     other lengths."""
-    bench = plan_close_offset()
-    await run_sweep(dut, bench, "latency_close_offset",
-                    key=lambda f: plan_of(bench, f).tags["offset"], key_label="close offset")
+
+    sequence = LatencyCloseOffsetSequence
 
 
 def plan_window_length():
@@ -135,12 +148,18 @@ def plan_window_length():
     return bench
 
 
-@cocotb.test()
-async def latency_window_length(dut):
+class LatencyWindowLengthSequence(TopSequence):
+    async def body(self):
+        bench = plan_window_length()
+        await run_sweep(self, bench, "latency_window_length",
+                        key=lambda f: plan_of(bench, f).tags["length"], key_label="last window length")
+
+
+@pyuvm.test()
+class latency_window_length(TopTest):
     """Last windows of 1 to 1,000 samples on every line, and one of 65,536 samples."""
-    bench = plan_window_length()
-    await run_sweep(dut, bench, "latency_window_length",
-                    key=lambda f: plan_of(bench, f).tags["length"], key_label="last window length")
+
+    sequence = LatencyWindowLengthSequence
 
 
 def plan_matching_entry():
@@ -168,19 +187,25 @@ def plan_matching_entry():
     return bench
 
 
-@cocotb.test()
-async def latency_matching_entry(dut):
+class LatencyMatchingEntrySequence(TopSequence):
+    async def body(self):
+        bench = plan_matching_entry()
+        env, _, figures = await run_sweep(self, bench, "latency_matching_entry",
+                                          key=lambda f: plan_of(bench, f).tags["kind"], key_label="matching entry")
+        for plan in bench.arms:
+            model = plan.tags["model"]
+            env.log.info(f"{plan.tags['kind']}: {plan.describe()} RV {model.result_vector:#010x}"
+                         f" winner {model.entry}, planned {plan.entry}")
+        untaken = [p for p in bench.arms if p.tags["kind"] in ("none", "empty")]
+        assert all(not p.tags["model"].taken for p in untaken), "an arm without a match was taken"
+
+
+@pyuvm.test()
+class latency_matching_entry(TopTest):
     """Entry 0, entry 63, the first and the last entry of a range and the first match
     among several. Ranges with no match and empty ranges start nothing."""
-    bench = plan_matching_entry()
-    env, _, figures = await run_sweep(dut, bench, "latency_matching_entry",
-                                      key=lambda f: plan_of(bench, f).tags["kind"], key_label="matching entry")
-    for plan in bench.arms:
-        model = plan.tags["model"]
-        env.log.info(f"{plan.tags['kind']}: {plan.describe()} RV {model.result_vector:#010x}"
-                     f" winner {model.entry}, planned {plan.entry}")
-    untaken = [p for p in bench.arms if p.tags["kind"] in ("none", "empty")]
-    assert all(not p.tags["model"].taken for p in untaken), "an arm without a match was taken"
+
+    sequence = LatencyMatchingEntrySequence
 
 
 def plan_every_channel():
@@ -200,16 +225,22 @@ def plan_every_channel():
     return bench
 
 
-@cocotb.test()
-async def latency_every_channel(dut):
+class LatencyEveryChannelSequence(TopSequence):
+    async def body(self):
+        bench = plan_every_channel()
+        env, _, figures = await run_sweep(self, bench, "latency_every_channel",
+                                          key=lambda f: f.channel, key_label="pulse channel")
+        summarize_by(env, figures, "waiting channel", lambda f: f.arm.channel)
+        assert {f.channel for f in figures} == set(range(BUILD.n_drive)), "a channel had no conditional pulse"
+        assert {f.arm.channel for f in figures} == set(range(BUILD.n_drive)), "a queue had no taken wait"
+
+
+@pyuvm.test()
+class latency_every_channel(TopTest):
     """A wait on every drive queue, and a conditional pulse on every channel, both on
     the waiting channel and on another one."""
-    bench = plan_every_channel()
-    env, _, figures = await run_sweep(dut, bench, "latency_every_channel",
-                                      key=lambda f: f.channel, key_label="pulse channel")
-    summarize_by(env, figures, "waiting channel", lambda f: f.arm.channel)
-    assert {f.channel for f in figures} == set(range(BUILD.n_drive)), "a channel had no conditional pulse"
-    assert {f.arm.channel for f in figures} == set(range(BUILD.n_drive)), "a queue had no taken wait"
+
+    sequence = LatencyEveryChannelSequence
 
 
 def plan_parallel_arms():
@@ -237,18 +268,24 @@ def plan_parallel_arms():
     return bench
 
 
-@cocotb.test()
-async def latency_parallel_arms(dut):
+class LatencyParallelArmsSequence(TopSequence):
+    async def body(self):
+        bench = plan_parallel_arms()
+        env, _, figures = await run_sweep(self, bench, "latency_parallel_arms",
+                                          key=lambda f: plan_of(bench, f).tags["parallel"],
+                                          key_label="arms in the segment")
+        same_word = {}
+        for plan in bench.arms:
+            if plan.entry is not None:
+                same_word.setdefault(plan.word, []).append(plan)
+        widest = max(len(group) for group in same_word.values())
+        env.log.info(f"up to {widest} taken arms satisfied on one word")
+        assert widest >= 2, "no two taken arms were satisfied on one word"
+
+
+@pyuvm.test()
+class latency_parallel_arms(TopTest):
     """Several arms at once: satisfied by the same results on one word, and by subsets of
     one segment's results on different words."""
-    bench = plan_parallel_arms()
-    env, _, figures = await run_sweep(dut, bench, "latency_parallel_arms",
-                                      key=lambda f: plan_of(bench, f).tags["parallel"],
-                                      key_label="arms in the segment")
-    same_word = {}
-    for plan in bench.arms:
-        if plan.entry is not None:
-            same_word.setdefault(plan.word, []).append(plan)
-    widest = max(len(group) for group in same_word.values())
-    env.log.info(f"up to {widest} taken arms satisfied on one word")
-    assert widest >= 2, "no two taken arms were satisfied on one word"
+
+    sequence = LatencyParallelArmsSequence

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from env import TopEnv, verify
+from env import verify
 from model import regmap as rm
 from model.dsp import PLAYER_TOLERANCE
 from model.script import Script
@@ -493,17 +493,17 @@ def single_tone_table(bench, first=0):
         bench.set_entry(first + tone, 1 << tone, 1 << tone, {tone % bench.build.n_drive: tone % WAVES})
 
 
-async def run_bench(dut, bench, name, end_word=None, extra_cycles=0):
+async def run_bench(sequence, bench, name, end_word=None, extra_cycles=0):
     """Load the program, start, carry out the timed work, stop and check every port."""
     adc = bench.adc()
-    env = TopEnv(dut, bench.build, adc)
+    env = sequence.bench(adc)
     await env.start()
     end_word = end_word or bench.end_word()
     script = bench.script()
     writes = sum(1 for op in script.ops if op[0] == "write")
     budget = 4 * writes + end_word + 40 * len(bench.timed) + rm.STOP_DRAIN + 2000 + extra_cycles
 
-    async def body():
+    async def steps():
         env.log.info(f"{name}: {writes} setup writes, {len(bench.windows)} windows, {len(bench.arms)} waits,"
                      f" run to word {end_word}")
         await env.perform(script)
@@ -514,7 +514,7 @@ async def run_bench(dut, bench, name, end_word=None, extra_cycles=0):
         await env.until_word(end_word)
         return await verify(env, name)
 
-    prediction = await env.run(body(), max_cycles=budget)
+    prediction = await env.run(steps(), max_cycles=budget)
     return env, prediction
 
 

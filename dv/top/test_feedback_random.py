@@ -1,9 +1,10 @@
 """Random branch programs at the ports of etq_top, checked against the model."""
 
 import os
+import pyuvm
 
-import cocotb
 
+from base_test import TopSequence, TopTest
 from model import regmap as rm
 from model.script import Script
 from test_feedback_lib import (BUILD, ENTRIES, WAVES, ArmPlan, Bench, Entry, close_words_of, measure, report,
@@ -130,33 +131,39 @@ def plan_random(seed):
     return bench, rewrites
 
 
-@cocotb.test()
-async def random_branches(dut):
+class RandomBranchesSequence(TopSequence):
+    async def body(self):
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        bench, rewrites = plan_random(seed)
+        env, prediction = await run_bench(self, bench, "random_branches", end_word=RUN_WORDS + 200)
+        figures, skipped = measure(env, prediction, close_words_of(bench, prediction), strict=False)
+        failures = report(env, figures, "random_branches")
+        arms = prediction.arms
+        late = sum(q.late for q in prediction.queues.values())
+        env.log.info(f"seed {seed}: {len(bench.windows)} windows, {len(arms)} arms"
+                     f" ({sum(a.taken for a in arms)} taken, {sum(a.timed_out for a in arms)} timed out,"
+                     f" {sum(a.cancelled for a in arms)} cancelled), {rewrites} table rewrites,"
+                     f" {len(prediction.dropped_starts)} dropped starts, {late} late instructions")
+        env.log.info(f"{len(skipped)} conditional pulses not measured, because their channel was busy"
+                     " or the start was dropped")
+        mismatched = []
+        for arm in arms:
+            if arm.satisfied_word is not None and not arm.cancelled:
+                planned = close_words_of(bench, prediction)[id(arm)]
+                if planned != arm.satisfied_word:
+                    mismatched.append(f"{arm.describe()}: the window program gives word {planned}")
+        for line in mismatched:
+            env.log.error(line)
+        assert not mismatched, f"{len(mismatched)} arms satisfied on another word than the window program gives"
+        starts = sum(len(a.starts) for a in arms if a.taken and not a.cancelled)
+        assert len(figures) >= max(LEAST_MEASURED, starts // 2), \
+            f"only {len(figures)} of {starts} conditional pulses measured"
+        assert not failures, f"{len(failures)} conditional pulses off W + 32"
+
+
+@pyuvm.test()
+class random_branches(TopTest):
     """Random windows, waits, tables, skips, continuations and PLAYs on every tone and
     channel, with every port checked against the model."""
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-    bench, rewrites = plan_random(seed)
-    env, prediction = await run_bench(dut, bench, "random_branches", end_word=RUN_WORDS + 200)
-    figures, skipped = measure(env, prediction, close_words_of(bench, prediction), strict=False)
-    failures = report(env, figures, "random_branches")
-    arms = prediction.arms
-    late = sum(q.late for q in prediction.queues.values())
-    env.log.info(f"seed {seed}: {len(bench.windows)} windows, {len(arms)} arms"
-                 f" ({sum(a.taken for a in arms)} taken, {sum(a.timed_out for a in arms)} timed out,"
-                 f" {sum(a.cancelled for a in arms)} cancelled), {rewrites} table rewrites,"
-                 f" {len(prediction.dropped_starts)} dropped starts, {late} late instructions")
-    env.log.info(f"{len(skipped)} conditional pulses not measured, because their channel was busy"
-                 " or the start was dropped")
-    mismatched = []
-    for arm in arms:
-        if arm.satisfied_word is not None and not arm.cancelled:
-            planned = close_words_of(bench, prediction)[id(arm)]
-            if planned != arm.satisfied_word:
-                mismatched.append(f"{arm.describe()}: the window program gives word {planned}")
-    for line in mismatched:
-        env.log.error(line)
-    assert not mismatched, f"{len(mismatched)} arms satisfied on another word than the window program gives"
-    starts = sum(len(a.starts) for a in arms if a.taken and not a.cancelled)
-    assert len(figures) >= max(LEAST_MEASURED, starts // 2), \
-        f"only {len(figures)} of {starts} conditional pulses measured"
-    assert not failures, f"{len(failures)} conditional pulses off W + 32"
+
+    sequence = RandomBranchesSequence

@@ -1,7 +1,8 @@
 """Resume distance and the wait offset rule at the ports of etq_top."""
 
-import cocotb
+import pyuvm
 
+from base_test import TopSequence, TopTest
 from model import regmap as rm
 from test_feedback_lib import (BUILD, RESUME, ArmPlan, Bench, DesignError, check_plan, edge, measure,
                                report, run_bench, single_tone_table)
@@ -87,13 +88,13 @@ class ResumeCase:
         return max(i.word for i in program) + 12
 
 
-async def run_resume(dut, cases, name, seed, late):
+async def run_resume(sequence, cases, name, seed, late):
     bench = Bench(BUILD, seed, table=False)
     single_tone_table(bench)
     word = 30
     for index, case in enumerate(cases):
         word = case.plan(bench, index, word)
-    env, prediction = await run_bench(dut, bench, name, end_word=word + 40)
+    env, prediction = await run_bench(sequence, bench, name, end_word=word + 40)
     problems = check_plan(env, bench, prediction)
     figures, _ = measure(env, prediction)
     failures = report(env, figures, name)
@@ -147,40 +148,58 @@ async def run_resume(dut, cases, name, seed, late):
     assert value == late, f"LATE counter {value}, expected {late}"
 
 
-@cocotb.test()
-async def resume_distance(dut):
+class ResumeDistanceSequence(TopSequence):
+    async def body(self):
+        cases = [
+            ResumeCase("taken, skip 0", True, 0),
+            ResumeCase("not taken, skip 0", False, 0),
+            ResumeCase("taken, skip 1", True, 1),
+            ResumeCase("not taken, skip 1", False, 1),
+            ResumeCase("taken, skip 12, pushes arriving", True, 12, arriving=True),
+            ResumeCase("not taken, skip 12, pushes arriving", False, 12, arriving=True),
+            ResumeCase("taken, skip 12, pushed ahead", True, 12),
+            ResumeCase("taken, SET_PHASE and PLAY at W + 37", True, 0, group=True),
+            ResumeCase("not taken, SET_PHASE and PLAY at W + 37", False, 2, group=True),
+            ResumeCase("taken, skip 3 of which 2 pushed after the outcome", True, 3, after_outcome=True),
+            ResumeCase("timeout, skip 1", False, 1, timeout=True),
+        ]
+        await run_resume(self, cases, "resume_distance", 401, late=0)
+
+
+@pyuvm.test()
+class resume_distance(TopTest):
     """The first instruction after a wait at W + 36 on the taken, not-taken and timeout
     paths, with skips of 0, 1 and 12, pushes arriving while the queue waits, skips of
     instructions pushed after the outcome, and a SET_PHASE and PLAY pair at W + 37."""
-    cases = [
-        ResumeCase("taken, skip 0", True, 0),
-        ResumeCase("not taken, skip 0", False, 0),
-        ResumeCase("taken, skip 1", True, 1),
-        ResumeCase("not taken, skip 1", False, 1),
-        ResumeCase("taken, skip 12, pushes arriving", True, 12, arriving=True),
-        ResumeCase("not taken, skip 12, pushes arriving", False, 12, arriving=True),
-        ResumeCase("taken, skip 12, pushed ahead", True, 12),
-        ResumeCase("taken, SET_PHASE and PLAY at W + 37", True, 0, group=True),
-        ResumeCase("not taken, SET_PHASE and PLAY at W + 37", False, 2, group=True),
-        ResumeCase("taken, skip 3 of which 2 pushed after the outcome", True, 3, after_outcome=True),
-        ResumeCase("timeout, skip 1", False, 1, timeout=True),
-    ]
-    await run_resume(dut, cases, "resume_distance", 401, late=0)
+
+    sequence = ResumeDistanceSequence
 
 
-@cocotb.test()
-async def resume_one_word_early(dut):
+class ResumeOneWordEarlySequence(TopSequence):
+    async def body(self):
+        await run_resume(self, [ResumeCase("taken, PLAY at W + 35", True, 1, early=1)], "resume_one_word_early",
+                         402, late=1)
+
+
+@pyuvm.test()
+class resume_one_word_early(TopTest):
     """A continuation PLAY at W + 35 is late and plays on W + 36 at its own offset."""
-    await run_resume(dut, [ResumeCase("taken, PLAY at W + 35", True, 1, early=1)], "resume_one_word_early",
-                     402, late=1)
+
+    sequence = ResumeOneWordEarlySequence
 
 
-@cocotb.test()
-async def resume_pair_one_word_early(dut):
+class ResumePairOneWordEarlySequence(TopSequence):
+    async def body(self):
+        await run_resume(self, [ResumeCase("not taken, SET_PHASE and PLAY at W + 36", False, 0, group=True, early=1)],
+                         "resume_pair_one_word_early", 403, late=1)
+
+
+@pyuvm.test()
+class resume_pair_one_word_early(TopTest):
     """A SET_PHASE and PLAY pair at W + 36: the PLAY, second after the wait, is late and
     plays on W + 37 at its own offset."""
-    await run_resume(dut, [ResumeCase("not taken, SET_PHASE and PLAY at W + 36", False, 0, group=True, early=1)],
-                     "resume_pair_one_word_early", 403, late=1)
+
+    sequence = ResumePairOneWordEarlySequence
 
 
 # Wait offset rule
@@ -230,25 +249,31 @@ def plan_offsets(bench):
     return plans
 
 
-@cocotb.test()
-async def wait_offset_rule(dut):
+class WaitOffsetRuleSequence(TopSequence):
+    async def body(self):
+        bench = Bench(BUILD, 404, table=False)
+        single_tone_table(bench)
+        plans = plan_offsets(bench)
+        env, prediction = await run_bench(self, bench, "wait_offset_rule")
+        problems = check_plan(env, bench, prediction)
+        figures, _ = measure(env, prediction)
+        failures = report(env, figures, "wait_offset_rule")
+        for plan in plans:
+            model = plan.tags.get("model")
+            closes = [w.describe() for w in bench.tone_windows[plan.tones[0]]
+                      if abs(w.close_word - (plan.sample >> 3)) < 8]
+            env.log.info(f"{plan.tags['case']}: wait at {plan.sample >> 3}.{plan.sample & 7}, windows {closes},"
+                         f" satisfied at {plan.word}, {'taken' if plan.entry is not None else 'not taken'};"
+                         f" model {None if model is None else model.describe()}")
+        taken = sum(1 for p in plans if p.entry is not None)
+        assert len(figures) == taken, f"{len(figures)} conditional pulses measured for {taken} taken waits"
+        assert not problems, f"{len(problems)} waits resolve otherwise than the program plans"
+        assert not failures, f"{len(failures)} conditional pulses off W + 32"
+
+
+@pyuvm.test()
+class wait_offset_rule(TopTest):
     """A window closing on the sample before the wait's, on it and after it, in the
     wait's own word. Only a close at or after the wait's sample counts."""
-    bench = Bench(BUILD, 404, table=False)
-    single_tone_table(bench)
-    plans = plan_offsets(bench)
-    env, prediction = await run_bench(dut, bench, "wait_offset_rule")
-    problems = check_plan(env, bench, prediction)
-    figures, _ = measure(env, prediction)
-    failures = report(env, figures, "wait_offset_rule")
-    for plan in plans:
-        model = plan.tags.get("model")
-        closes = [w.describe() for w in bench.tone_windows[plan.tones[0]]
-                  if abs(w.close_word - (plan.sample >> 3)) < 8]
-        env.log.info(f"{plan.tags['case']}: wait at {plan.sample >> 3}.{plan.sample & 7}, windows {closes},"
-                     f" satisfied at {plan.word}, {'taken' if plan.entry is not None else 'not taken'};"
-                     f" model {None if model is None else model.describe()}")
-    taken = sum(1 for p in plans if p.entry is not None)
-    assert len(figures) == taken, f"{len(figures)} conditional pulses measured for {taken} taken waits"
-    assert not problems, f"{len(problems)} waits resolve otherwise than the program plans"
-    assert not failures, f"{len(failures)} conditional pulses off W + 32"
+
+    sequence = WaitOffsetRuleSequence
