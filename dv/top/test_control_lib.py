@@ -29,27 +29,13 @@ def rng_for(salt):
 
 
 async def write_many(env, writes):
-    """Writes in order through the master, several in flight."""
-    pending = []
-    for addr, data in writes:
-        if len(pending) >= IN_FLIGHT:
-            await pending.pop(0).wait()
-        pending.append(env.axil.init_write(addr, (data & 0xFFFFFFFF).to_bytes(4, "little")))
-    for event in pending:
-        await event.wait()
+    """Writes in order through the register agent, several in flight."""
+    await env.write_many(writes, IN_FLIGHT)
 
 
 async def read_many(env, addrs):
-    """Reads in order through the master, several in flight. Returns (data, resp) pairs."""
-    pending = []
-    for addr in addrs:
-        pending.append(env.axil.init_read(addr, 4))
-    results = []
-    for event in pending:
-        await event.wait()
-        resp = event.data
-        results.append((int.from_bytes(resp.data, "little"), int(resp.resp)))
-    return results
+    """Reads in order through the register agent, several in flight. Returns (data, resp) pairs."""
+    return await env.read_many(addrs)
 
 
 def instr_words(sample, opcode, arg=0, skip=0, tone_mask=0):

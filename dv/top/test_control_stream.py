@@ -1,10 +1,10 @@
 """Result stream at full rate and under backpressure, on every tone."""
 
 import collections
+import pyuvm
 
-import cocotb
 
-from env import TopEnv
+from base_test import TopSequence, TopTest
 from model import regmap as rm
 from model.stimulus import AdcStimulus
 from test_control_lib import BUILD, H, check_all, push_instr, read_many, rng_for, tone_signal, tones
@@ -50,67 +50,79 @@ def stream_figures(env, prediction):
     return slots
 
 
-@cocotb.test()
-async def every_tone_full_rate(dut):
+class EveryToneFullRateSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(31)
+        env = self.bench(stimulus(rng))
+        await env.start()
+
+        async def steps():
+            writes = program(rng)
+            env.log.info(f"loading {len(writes)} writes: {WINDOWS} windows of {LENGTH} samples on each of"
+                         f" {BUILD.n_tones} tones")
+            await env.write_burst(writes)
+            await read_many(env, [H.ETQ_QUEUE_LEVEL(t) for t in tones()])
+            await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(FIRST_WORD + WINDOWS + 40)
+            prediction = await check_all(env, "every_tone_full_rate")
+            slots = stream_figures(env, prediction)
+            assert prediction.counters[rm.COUNT_DROP] == (0, 0)
+            assert all(len(prediction.records[t]) == WINDOWS for t in tones())
+            assert max(slots) == BUILD.n_tones, "no transfer carried a record of every tone"
+
+        await env.run(steps(), max_cycles=60000)
+
+
+@pyuvm.test()
+class every_tone_full_rate(TopTest):
     """Every tone closes a window in every word with tready held high: no record is
     dropped, and every tone's records arrive in window order."""
-    rng = rng_for(31)
-    env = TopEnv(dut, BUILD, stimulus(rng))
-    await env.start()
 
-    async def body():
-        writes = program(rng)
-        env.log.info(f"loading {len(writes)} writes: {WINDOWS} windows of {LENGTH} samples on each of"
-                     f" {BUILD.n_tones} tones")
-        await env.write_burst(writes)
-        await read_many(env, [H.ETQ_QUEUE_LEVEL(t) for t in tones()])
-        await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(FIRST_WORD + WINDOWS + 40)
-        prediction = await check_all(env, "every_tone_full_rate")
-        slots = stream_figures(env, prediction)
-        assert prediction.counters[rm.COUNT_DROP] == (0, 0)
-        assert all(len(prediction.records[t]) == WINDOWS for t in tones())
-        assert max(slots) == BUILD.n_tones, "no transfer carried a record of every tone"
-
-    await env.run(body(), max_cycles=60000)
+    sequence = EveryToneFullRateSequence
 
 
-@cocotb.test()
-async def every_tone_backpressure(dut):
+class EveryToneBackpressureSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(32)
+        env = self.bench(stimulus(rng))
+        await env.start()
+        pattern = {}
+
+        def paused(cycle):
+            return pattern.get("run") is not None and pattern["run"](cycle)
+
+        def pauses():
+            while True:
+                yield paused(env.edge() + 1)
+
+        env.stream.set_pause_generator(pauses())
+
+        async def steps():
+            writes = program(rng)
+            await env.write_burst(writes)
+            (start,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            w0 = start + 2
+            low_from, low_to = w0 + FIRST_WORD + 30, w0 + FIRST_WORD + 50
+            pattern["run"] = lambda cycle: (low_from <= cycle < low_to
+                                            or (cycle >= low_to + 20 and (cycle - low_to) % 5 < 3
+                                                and cycle < low_to + 60))
+            env.log.info(f"tready low in cycles {low_from} to {low_to - 1}, then three of every five"
+                         f" cycles up to {low_to + 59}")
+            await env.until_word(FIRST_WORD + WINDOWS + 40)
+            await read_many(env, [H.ETQ_COUNT(H.ETQ_COUNT_DROP), H.ETQ_ERROR])
+            prediction = await check_all(env, "every_tone_backpressure")
+            stream_figures(env, prediction)
+            drops = [data for _, _, addr, data, _ in env.reads if addr == H.ETQ_COUNT(H.ETQ_COUNT_DROP)][-1]
+            total = sum(len(v) for v in prediction.records.values())
+            env.log.info(f"DROP {drops} of {total} windows, {total - drops} records received")
+            assert 0 < drops < total
+
+        await env.run(steps(), max_cycles=60000)
+
+
+@pyuvm.test()
+class every_tone_backpressure(TopTest):
     """The same load with tready low for a stretch and then in a pattern: every window
     gives exactly one record or one counted drop, in window order per tone."""
-    rng = rng_for(32)
-    env = TopEnv(dut, BUILD, stimulus(rng))
-    await env.start()
-    pattern = {}
 
-    def paused(cycle):
-        return pattern.get("run") is not None and pattern["run"](cycle)
-
-    def pauses():
-        while True:
-            yield paused(env.edge() + 1)
-
-    env.stream.set_pause_generator(pauses())
-
-    async def body():
-        writes = program(rng)
-        await env.write_burst(writes)
-        (start,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        w0 = start + 2
-        low_from, low_to = w0 + FIRST_WORD + 30, w0 + FIRST_WORD + 50
-        pattern["run"] = lambda cycle: (low_from <= cycle < low_to
-                                        or (cycle >= low_to + 20 and (cycle - low_to) % 5 < 3
-                                            and cycle < low_to + 60))
-        env.log.info(f"tready low in cycles {low_from} to {low_to - 1}, then three of every five"
-                     f" cycles up to {low_to + 59}")
-        await env.until_word(FIRST_WORD + WINDOWS + 40)
-        await read_many(env, [H.ETQ_COUNT(H.ETQ_COUNT_DROP), H.ETQ_ERROR])
-        prediction = await check_all(env, "every_tone_backpressure")
-        stream_figures(env, prediction)
-        drops = [data for _, _, addr, data, _ in env.reads if addr == H.ETQ_COUNT(H.ETQ_COUNT_DROP)][-1]
-        total = sum(len(v) for v in prediction.records.values())
-        env.log.info(f"DROP {drops} of {total} windows, {total - drops} records received")
-        assert 0 < drops < total
-
-    await env.run(body(), max_cycles=60000)
+    sequence = EveryToneBackpressureSequence
