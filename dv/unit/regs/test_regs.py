@@ -6,11 +6,14 @@ import random
 import warnings
 
 import cocotb
+import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
-from cocotbext.axi import AxiLiteMaster, AxiResp
+from cocotbext.axi import AxiResp
+from pyuvm import uvm_env, uvm_sequence, uvm_subscriber, uvm_test
 
-from axil_ports import axil_bus
+from tb.axil import AxilAgent, RegItem, send
+from tb.common import CycleClock
 
 warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext.axi")
 
@@ -78,10 +81,48 @@ def time_hi(word):
     return sample_count(word) >> 32
 
 
+class AccessLog(uvm_subscriber):
+    """Counts the accesses seen on the pins and keeps those answered with an error."""
+
+    def build_phase(self):
+        self.writes = 0
+        self.reads = 0
+        self.errors = []
+
+    def write(self, access):
+        if access.kind == "write":
+            self.writes += 1
+        elif access.kind == "read":
+            self.reads += 1
+        if access.kind in ("response", "read") and access.resp != AxiResp.OKAY:
+            self.errors.append(f"cycle {access.cycle}: {access.kind} answered {AxiResp(access.resp).name}")
+
+
+class RegsEnv(uvm_env):
+    """Register agent on the AXI4-Lite port and a log of the accesses it sees."""
+
+    def build_phase(self):
+        self.axil = AxilAgent("axil", self)
+        self.access_log = AccessLog("access_log", self)
+
+    def connect_phase(self):
+        self.clock = CycleClock(self.dut.i_clk, CLOCK_NS)
+        self.axil.monitor.ap.connect(self.access_log.analysis_export)
+        self.axil.bind(self.dut, self.clock)
+        logging.getLogger("cocotb.etq_regs.s_axil").setLevel(logging.WARNING)
+
+    async def run_phase(self):
+        while True:
+            await RisingEdge(self.dut.i_clk)
+            self.axil.monitor.sample(self.clock.tick())
+
+
 class RegsBench:
     """Register file with quiet unit inputs and a driven timebase word."""
 
-    def __init__(self, dut):
+    def __init__(self, env):
+        dut = env.dut
+        self.env = env
         self.dut = dut
         self.log = dut._log
         self.n_lines = int(os.environ["REGS_LINES"])
@@ -100,11 +141,6 @@ class RegsBench:
                      "araddr", "arprot", "arvalid", "rready"):
             getattr(dut, f"i_s_axil_{name}").value = 0
 
-        # Bind the AXI4-Lite master to the prefixed ports
-        bus = axil_bus(dut)
-        self.axil = AxiLiteMaster(bus, dut.i_clk, dut.i_rst_n, reset_active_level=False)
-        logging.getLogger("cocotb.etq_regs.s_axil").setLevel(logging.WARNING)
-
     async def reset(self):
         dut = self.dut
         Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False)
@@ -121,16 +157,15 @@ class RegsBench:
         await ClockCycles(self.dut.i_clk, cycles)
 
     async def read(self, address):
-        response = await self.axil.read(address, 4)
-        value = int.from_bytes(response.data, "little")
-        if response.resp != AxiResp.OKAY:
-            self.fail(f"read {address:#07x}: response {response.resp.name}, expected OKAY")
-        return value
+        item = await send(self.env.axil.seqr, RegItem(kind="read", addr=address))
+        if item.resp != AxiResp.OKAY:
+            self.fail(f"read {address:#07x}: response {AxiResp(item.resp).name}, expected OKAY")
+        return item.data
 
     async def write(self, address, value):
-        response = await self.axil.write(address, value.to_bytes(4, "little"))
-        if response.resp != AxiResp.OKAY:
-            self.fail(f"write {address:#07x}: response {response.resp.name}, expected OKAY")
+        item = await send(self.env.axil.seqr, RegItem(kind="write", addr=address, data=value))
+        if item.resp != AxiResp.OKAY:
+            self.fail(f"write {address:#07x}: response {AxiResp(item.resp).name}, expected OKAY")
 
     def expect(self, label, seen, expected):
         self.checks += 1
@@ -142,9 +177,43 @@ class RegsBench:
         self.log.error(message)
 
     def finish(self):
-        self.log.info(f"{self.checks} register checks, {len(self.errors)} mismatches")
+        log = self.env.access_log
+        self.log.info(f"{self.checks} register checks, {len(self.errors)} mismatches,"
+                      f" {log.writes} writes and {log.reads} reads seen on the pins")
+        for error in log.errors:
+            self.fail(f"access log: {error}")
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
         assert self.checks > 0, "no register was checked"
+
+
+class RegsSequence(uvm_sequence):
+    """A scenario on the register file, run through the register agent."""
+
+    def __init__(self, name="scenario"):
+        super().__init__(name)
+        self.env = None
+        self.dut = None
+
+    def bench(self):
+        return RegsBench(self.env)
+
+
+class RegsTest(uvm_test):
+    """Builds the environment and runs the class's `sequence` on it."""
+
+    sequence = None
+
+    def build_phase(self):
+        self.env = RegsEnv("env", self)
+        self.env.dut = cocotb.top
+
+    async def run_phase(self):
+        self.raise_objection()
+        sequence = self.sequence.create("scenario")
+        sequence.env = self.env
+        sequence.dut = cocotb.top
+        await sequence.start()
+        self.drop_objection()
 
 
 def other_word(rng, word):
@@ -155,94 +224,114 @@ def other_word(rng, word):
             return candidate
 
 
-@cocotb.test(timeout_time=100, timeout_unit="us")
-async def test_reset_values(dut):
+class ResetValuesSequence(RegsSequence):
+    async def body(self):
+        bench = self.bench()
+        await bench.reset()
+
+        # Read the identity first, so a wrong build is seen at once
+        bench.expect("ID", await bench.read(REG_ID), BLOCK_ID)
+        build = (bench.n_lines | bench.tones_per_line << 8 | bench.n_drive << 16 | BLOCK_VERSION << 24)
+        bench.expect("BUILD", await bench.read(REG_BUILD), build)
+
+        # Read the snapshot pair before and after a capture
+        bench.expect("STATUS after reset", await bench.read(REG_STATUS), 0)
+        bench.expect("TIME_HI before any TIME_LO read", await bench.read(REG_TIME_HI), 0)
+        bench.expect("TIME_LO after reset", await bench.read(REG_TIME_LO), 0)
+        bench.expect("TIME_HI after reset", await bench.read(REG_TIME_HI), 0)
+        bench.finish()
+
+
+@pyuvm.test(timeout_time=100, timeout_unit="us")
+class test_reset_values(RegsTest):
     """TIME_LO, TIME_HI and STATUS read zero after reset."""
-    bench = RegsBench(dut)
-    await bench.reset()
 
-    # Read the identity first, so a wrong build is seen at once
-    bench.expect("ID", await bench.read(REG_ID), BLOCK_ID)
-    build = (bench.n_lines | bench.tones_per_line << 8 | bench.n_drive << 16 | BLOCK_VERSION << 24)
-    bench.expect("BUILD", await bench.read(REG_BUILD), build)
-
-    # Read the snapshot pair before and after a capture
-    bench.expect("STATUS after reset", await bench.read(REG_STATUS), 0)
-    bench.expect("TIME_HI before any TIME_LO read", await bench.read(REG_TIME_HI), 0)
-    bench.expect("TIME_LO after reset", await bench.read(REG_TIME_LO), 0)
-    bench.expect("TIME_HI after reset", await bench.read(REG_TIME_HI), 0)
-    bench.finish()
+    sequence = ResetValuesSequence
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
-async def test_snapshot(dut):
+class SnapshotSequence(RegsSequence):
+    async def body(self):
+        dut = self.dut
+        bench = self.bench()
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        rng = random.Random(seed)
+        await bench.reset()
+        dut.i_running.value = 1
+
+        words = FIXED_WORDS + [rng.getrandbits(WORD_BITS) for _ in range(RANDOM_WORDS)]
+        bench.log.info(f"snapshot: {len(FIXED_WORDS)} fixed and {RANDOM_WORDS} random words, seed {seed}")
+        for index, word in enumerate(words):
+            # Capture with the word held around the TIME_LO read
+            await bench.hold_word(word)
+            low = await bench.read(REG_TIME_LO)
+            await ClockCycles(dut.i_clk, HOLD_CYCLES)
+            bench.expect(f"TIME_LO at word {word:#x}", low, time_lo(word))
+
+            # Move the word before reading the upper half
+            later = other_word(rng, word)
+            await bench.hold_word(later, 2)
+            high = await bench.read(REG_TIME_HI)
+            bench.expect(f"TIME_HI after TIME_LO at word {word:#x}, word now {later:#x}", high, time_hi(word))
+            bench.log.info(f"snapshot {index + 1}/{len(words)}: word {word:#017x},"
+                           f" TIME_HI {high:#010x} TIME_LO {low:#010x}")
+        bench.finish()
+
+
+@pyuvm.test(timeout_time=500, timeout_unit="us")
+class test_snapshot(RegsTest):
     """TIME_HI returns the upper half captured by the TIME_LO read before it."""
-    bench = RegsBench(dut)
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-    rng = random.Random(seed)
-    await bench.reset()
-    dut.i_running.value = 1
 
-    words = FIXED_WORDS + [rng.getrandbits(WORD_BITS) for _ in range(RANDOM_WORDS)]
-    bench.log.info(f"snapshot: {len(FIXED_WORDS)} fixed and {RANDOM_WORDS} random words, seed {seed}")
-    for index, word in enumerate(words):
-        # Capture with the word held around the TIME_LO read
-        await bench.hold_word(word)
-        low = await bench.read(REG_TIME_LO)
-        await ClockCycles(dut.i_clk, HOLD_CYCLES)
-        bench.expect(f"TIME_LO at word {word:#x}", low, time_lo(word))
-
-        # Move the word before reading the upper half
-        later = other_word(rng, word)
-        await bench.hold_word(later, 2)
-        high = await bench.read(REG_TIME_HI)
-        bench.expect(f"TIME_HI after TIME_LO at word {word:#x}, word now {later:#x}", high, time_hi(word))
-        bench.log.info(f"snapshot {index + 1}/{len(words)}: word {word:#017x},"
-                       f" TIME_HI {high:#010x} TIME_LO {low:#010x}")
-    bench.finish()
+    sequence = SnapshotSequence
 
 
-@cocotb.test(timeout_time=500, timeout_unit="us")
-async def test_hold(dut):
+class HoldSequence(RegsSequence):
+    async def body(self):
+        dut = self.dut
+        bench = self.bench()
+        seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 1
+        rng = random.Random(seed)
+        await bench.reset()
+        dut.i_running.value = 1
+
+        # Keep the reset value while no TIME_LO read has happened
+        await bench.hold_word(0x7_4000_0000)
+        bench.expect("TIME_HI with no TIME_LO read since reset", await bench.read(REG_TIME_HI), 0)
+        await bench.hold_word(WORD_MASK)
+        bench.expect("TIME_HI again with no TIME_LO read", await bench.read(REG_TIME_HI), 0)
+
+        captured = 0
+        for round_index in range(12):
+            word = rng.getrandbits(WORD_BITS) if round_index else 0x2000_0005
+            await bench.hold_word(word)
+            bench.expect(f"TIME_LO at word {word:#x}", await bench.read(REG_TIME_LO), time_lo(word))
+            await ClockCycles(dut.i_clk, HOLD_CYCLES)
+            captured = word
+            bench.log.info(f"hold round {round_index + 1}: captured at word {word:#017x},"
+                           f" TIME_HI must stay {time_hi(captured):#010x}")
+
+            # Disturb the word and the bus, with no TIME_LO read
+            for step in range(6):
+                await bench.hold_word(other_word(rng, captured), rng.randrange(1, 40))
+                action = rng.randrange(6)
+                if action == 0:
+                    bench.expect("ID", await bench.read(REG_ID), BLOCK_ID)
+                elif action == 1:
+                    bench.expect("STATUS while running", await bench.read(REG_STATUS), 1)
+                elif action == 2:
+                    await bench.write(REG_TIME_LO, rng.getrandbits(32))
+                elif action == 3:
+                    await bench.write(REG_TIME_HI, rng.getrandbits(32))
+                elif action == 4:
+                    value = rng.getrandbits(9)
+                    await bench.write(REG_IRQ_ENABLE, value)
+                    bench.expect("IRQ_ENABLE", await bench.read(REG_IRQ_ENABLE), value)
+                label = f"TIME_HI step {step} (action {action}), word {int(dut.i_word.value):#x}"
+                bench.expect(label, await bench.read(REG_TIME_HI), time_hi(captured))
+        bench.finish()
+
+
+@pyuvm.test(timeout_time=500, timeout_unit="us")
+class test_hold(RegsTest):
     """TIME_HI keeps its value until the next TIME_LO read."""
-    bench = RegsBench(dut)
-    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + 1
-    rng = random.Random(seed)
-    await bench.reset()
-    dut.i_running.value = 1
 
-    # Keep the reset value while no TIME_LO read has happened
-    await bench.hold_word(0x7_4000_0000)
-    bench.expect("TIME_HI with no TIME_LO read since reset", await bench.read(REG_TIME_HI), 0)
-    await bench.hold_word(WORD_MASK)
-    bench.expect("TIME_HI again with no TIME_LO read", await bench.read(REG_TIME_HI), 0)
-
-    captured = 0
-    for round_index in range(12):
-        word = rng.getrandbits(WORD_BITS) if round_index else 0x2000_0005
-        await bench.hold_word(word)
-        bench.expect(f"TIME_LO at word {word:#x}", await bench.read(REG_TIME_LO), time_lo(word))
-        await ClockCycles(dut.i_clk, HOLD_CYCLES)
-        captured = word
-        bench.log.info(f"hold round {round_index + 1}: captured at word {word:#017x},"
-                       f" TIME_HI must stay {time_hi(captured):#010x}")
-
-        # Disturb the word and the bus, with no TIME_LO read
-        for step in range(6):
-            await bench.hold_word(other_word(rng, captured), rng.randrange(1, 40))
-            action = rng.randrange(6)
-            if action == 0:
-                bench.expect("ID", await bench.read(REG_ID), BLOCK_ID)
-            elif action == 1:
-                bench.expect("STATUS while running", await bench.read(REG_STATUS), 1)
-            elif action == 2:
-                await bench.write(REG_TIME_LO, rng.getrandbits(32))
-            elif action == 3:
-                await bench.write(REG_TIME_HI, rng.getrandbits(32))
-            elif action == 4:
-                value = rng.getrandbits(9)
-                await bench.write(REG_IRQ_ENABLE, value)
-                bench.expect("IRQ_ENABLE", await bench.read(REG_IRQ_ENABLE), value)
-            label = f"TIME_HI step {step} (action {action}), word {int(dut.i_word.value):#x}"
-            bench.expect(label, await bench.read(REG_TIME_HI), time_hi(captured))
-    bench.finish()
+    sequence = HoldSequence
