@@ -23,9 +23,9 @@ class ResultItem(uvm_transaction):
 
 
 class ResultMonitor(uvm_monitor):
-    """Checks the handshake on the pins every cycle, and publishes the records of
-    the transfers that the sink has taken whenever collect() is called. Records
-    are taken on demand, so the sink's own queue keeps counting transfers."""
+    """Checks the handshake on the pins and publishes the records of every
+    transfer in the cycle that takes it. The sink drives tready and keeps the
+    transfers in its own queue, which the bench empties where it checks."""
 
     def build_phase(self):
         self.ap = uvm_analysis_port("ap", self)
@@ -33,12 +33,12 @@ class ResultMonitor(uvm_monitor):
         self.ready_low = False
         self._held = None
 
-    def bind(self, dut, clock, n_tones, errors, released):
+    def bind(self, dut, n_tones, errors, released):
         self.dut = dut
-        self.clock = clock
         self.n_tones = n_tones
         self.errors = errors
         self.released = released
+        self.slots = len(dut.o_res_tdata) // (8 * SLOT_BYTES)
         stream = PortBus(dut, "res", tdata=dut.o_res_tdata, tkeep=dut.o_res_tkeep,
                          tvalid=dut.o_res_tvalid, tready=dut.i_res_tready)
         self.sink = AxiStreamSink(stream, dut.i_clk, dut.i_rst_n, reset_active_level=False)
@@ -62,12 +62,34 @@ class ResultMonitor(uvm_monitor):
         if valid == 1 and ready == 1:
             keep = value_of(dut.o_res_tkeep)
             self.transfers.append((cycle, None if keep is None else bin(keep).count("1") // SLOT_BYTES))
+            self.publish(cycle, value_of(dut.o_res_tdata), keep)
         if self._held is not None:
             if valid != 1 or (value_of(dut.o_res_tdata), value_of(dut.o_res_tkeep)) != self._held:
                 self.errors.append(f"cycle {cycle}: result transfer changed before it was accepted")
             self._held = None
         if valid == 1 and ready == 0:
             self._held = (value_of(dut.o_res_tdata), value_of(dut.o_res_tkeep))
+
+    def publish(self, cycle, data, keep):
+        """Split a transfer into records, check the slot rules and publish each record."""
+        if data is None or keep is None:
+            self.errors.append(f"cycle {cycle}: result transfer with unknown tdata or tkeep")
+            return
+        full = (1 << SLOT_BYTES) - 1
+        for tone in range(self.slots):
+            slot_keep = keep >> (SLOT_BYTES * tone) & full
+            slot = data >> (8 * SLOT_BYTES * tone) & ((1 << (8 * SLOT_BYTES)) - 1)
+            if slot_keep == full:
+                if tone >= self.n_tones:
+                    self.errors.append(f"cycle {cycle}: slot {tone} of an absent tone is filled")
+                    continue
+                self.ap.write(ResultItem(cycle, tone, rm.Record.unpack(slot)))
+            elif slot_keep:
+                self.errors.append(f"cycle {cycle}: slot {tone} has a partial tkeep")
+            elif slot:
+                self.errors.append(f"cycle {cycle}: unfilled slot {tone} has nonzero tdata")
+        if not keep:
+            self.errors.append(f"cycle {cycle}: transfer with no filled slot")
 
     def frames(self):
         """Transfers the sink holds, taken out of it."""
@@ -76,37 +98,13 @@ class ResultMonitor(uvm_monitor):
             taken.append(self.sink.recv_nowait(compact=False))
         return taken
 
-    def publish(self, frames):
-        """Split transfers into records, check the slot rules and publish each record."""
-        for frame in frames:
-            cycle = self.clock.edge_cycle.get(frame.sim_time_start)
-            data = bytes(frame.tdata)
-            keep = list(frame.tkeep)
-            for tone in range(len(data) // SLOT_BYTES):
-                slot_keep = keep[SLOT_BYTES * tone:SLOT_BYTES * tone + SLOT_BYTES]
-                slot = int.from_bytes(data[SLOT_BYTES * tone:SLOT_BYTES * tone + SLOT_BYTES], "little")
-                if all(slot_keep):
-                    if tone >= self.n_tones:
-                        self.errors.append(f"cycle {cycle}: slot {tone} of an absent tone is filled")
-                        continue
-                    self.ap.write(ResultItem(cycle, tone, rm.Record.unpack(slot)))
-                elif any(slot_keep):
-                    self.errors.append(f"cycle {cycle}: slot {tone} has a partial tkeep")
-                elif slot:
-                    self.errors.append(f"cycle {cycle}: unfilled slot {tone} has nonzero tdata")
-            if not any(keep):
-                self.errors.append(f"cycle {cycle}: transfer with no filled slot")
-
-    def collect(self):
-        self.publish(self.frames())
-
 
 class ResultAgent(uvm_agent):
     def build_phase(self):
         self.monitor = ResultMonitor("monitor", self)
 
-    def bind(self, dut, clock, n_tones, errors, released):
-        self.monitor.bind(dut, clock, n_tones, errors, released)
+    def bind(self, dut, n_tones, errors, released):
+        self.monitor.bind(dut, n_tones, errors, released)
 
     @property
     def sink(self):

@@ -5,7 +5,7 @@ import warnings
 
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge
-from pyuvm import uvm_build_phase, uvm_connect_phase, uvm_env, uvm_monitor, uvm_root, uvm_run_phase
+from pyuvm import uvm_build_phase, uvm_connect_phase, uvm_env, uvm_monitor, uvm_run_phase
 
 from model import regmap as rm
 from model.stimulus import AdcStimulus
@@ -111,8 +111,7 @@ class EtqEnv(uvm_env):
         self.dac.monitor.ap.connect(self.branch_board.analysis_export)
         self.adc.monitor.ap.connect(self.adc_board.analysis_export)
         self.axil.bind(dut, self.clock)
-        self.results.bind(dut, self.clock, build.n_tones, self.protocol_errors,
-                          lambda: self.control.reset_release)
+        self.results.bind(dut, build.n_tones, self.protocol_errors, lambda: self.control.reset_release)
         self.control.bind(dut, build, self.protocol_errors)
         self.adc.bind(dut, build.n_lines, AdcStimulus(build.n_lines), lambda: self.predictor.timebase)
         self.dac.bind(dut, build.n_drive)
@@ -149,6 +148,8 @@ class TopEnv:
     Cycle k is the clock period that ends with rising edge k. Every monitor
     samples right after the edge, so it sees the values that the edge sampled."""
 
+    built = 0
+
     def __init__(self, dut, build, adc=None, log=None, uvm_env=None):
         self.dut = dut
         self.build = build
@@ -156,9 +157,10 @@ class TopEnv:
         self.epochs = []
         self.own_phases = uvm_env is None
         if uvm_env is None:
-            root = uvm_root()
-            root.clear_children()
-            uvm_env = EtqEnv("env", None)
+            # Name each environment of its own, so that one built here never
+            # replaces the tree of a pyuvm test
+            TopEnv.built += 1
+            uvm_env = EtqEnv(f"top_env_{TopEnv.built}", None)
             uvm_env.dut = dut
             uvm_env.build = build
             uvm_env.log = self.log
@@ -292,6 +294,7 @@ class TopEnv:
         await ClockCycles(dut.i_clk, 2)
         epoch = Epoch(self, self.reset_start)
         epoch.frames = self.uvm.results.monitor.frames()
+        self.uvm.result_board.take(self.build.n_tones)
         self.epochs.append(epoch)
         self.log.info(f"cycle {self.reset_start}: reset asserted, epoch of cycles {epoch.first_cycle} to"
                       f" {epoch.last_cycle} kept with {len(epoch.writes)} writes")
@@ -386,8 +389,9 @@ class TopEnv:
 
     # Collect received data
     def received_records(self):
-        """Records taken from the stream, as (cycle, record) per tone in arrival order."""
-        self.uvm.results.monitor.collect()
+        """Records taken from the stream since the last call or reset, as (cycle, record)
+        per tone in arrival order. The sink's queue is emptied at the same time."""
+        self.uvm.results.monitor.frames()
         return self.uvm.result_board.take(self.build.n_tones)
 
     def dac_word(self, cycle, channel):
