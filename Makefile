@@ -37,7 +37,12 @@ $(BUILDS:%=synth-%): synth-%:
 clean:
 	rm -rf $(BUILD_DIR)
 
-.PHONY: mutants
+.PHONY: mutants formal
+
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $$(nproc)

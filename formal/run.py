@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in formal/ and fail on any status but PASS."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+FORMAL = ROOT / "formal"
+
+
+def proof_settings(path):
+    """Read mode and depth from the options section of one sby file."""
+    mode = depth = None
+    section = None
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        header = re.fullmatch(r"\[(\w+)\]", line)
+        if header:
+            section = header.group(1)
+            continue
+        if section == "options":
+            words = line.split()
+            if len(words) == 2 and words[0] == "mode":
+                mode = words[1]
+            if len(words) == 2 and words[0] == "depth":
+                depth = int(words[1])
+    if mode is None or depth is None:
+        raise ValueError(f"{path.name}: options must give mode and depth")
+    return mode, depth
+
+
+def run_one(path, build, limit):
+    """Run one proof and return its name, status, seconds and log tail."""
+    name = path.stem
+    work = build / name
+    if work.exists():
+        shutil.rmtree(work)
+    log = build / f"{name}.log"
+    start = time.monotonic()
+    print(f"formal: {name} started", flush=True)
+    with open(log, "w") as handle:
+        process = subprocess.Popen(
+            ["sby", "-f", path.name, "-d", str(work)],
+            cwd=FORMAL,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    seconds = time.monotonic() - start
+
+    # Take the verdict from the status file alone, never from the exit code
+    status_file = work / "status"
+    if code is None:
+        status = "TIMEOUT"
+    elif not status_file.exists():
+        status = "NO_STATUS"
+    else:
+        words = status_file.read_text().split()
+        status = words[0] if words else "EMPTY_STATUS"
+        if status == "PASS" and code != 0:
+            status = f"PASS_BUT_EXIT_{code}"
+    tail = log.read_text().splitlines()[-12:] if log.exists() else []
+    print(f"formal: {name} {status} in {seconds:.0f} s", flush=True)
+    return name, status, seconds, tail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
+    parser.add_argument("--filter", help="regular expression on proof names")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=420, help="seconds for each proof")
+    parser.add_argument("--list", action="store_true", help="list the proofs and stop")
+    args = parser.parse_args()
+
+    # Check the tools first, because a proof that cannot run fails
+    for tool in ("sby", "yosys", "yosys-smtbmc", "yosys-abc"):
+        if shutil.which(tool) is None:
+            sys.exit(f"formal: {tool} is missing")
+
+    proofs = sorted(FORMAL.glob("*.sby"))
+    if args.filter:
+        proofs = [p for p in proofs if re.search(args.filter, p.stem)]
+    if not proofs:
+        sys.exit("formal: no proof selected")
+    settings = {p.stem: proof_settings(p) for p in proofs}
+    if args.list:
+        for name, (mode, depth) in settings.items():
+            print(f"{name:28} {mode:6} {depth}")
+        return 0
+
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    print(f"formal: {len(proofs)} proofs, {args.jobs} at a time, "
+          f"{args.timeout} s each", flush=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, p, build, args.timeout) for p in proofs]
+        for future in concurrent.futures.as_completed(futures):
+            results.append(future.result())
+
+    # Report every proof, with its settings and time
+    results.sort()
+    lines = [f"{'proof':28} {'mode':6} {'depth':>5} {'status':12} {'seconds':>7}"]
+    for name, status, seconds, _ in results:
+        mode, depth = settings[name]
+        lines.append(f"{name:28} {mode:6} {depth:5} {status:12} {seconds:7.0f}")
+    summary = "\n".join(lines)
+    (build / "summary.txt").write_text(summary + "\n")
+    print(summary)
+
+    failed = [r for r in results if r[1] != "PASS"]
+    for name, status, _, tail in failed:
+        print(f"formal: {name} {status}, end of {build / (name + '.log')}:")
+        for line in tail:
+            print(f"  {line}")
+    if failed:
+        print(f"formal: {len(failed)} of {len(results)} proofs failed")
+        return 1
+    print(f"formal: all {len(results)} proofs passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
