@@ -37,6 +37,35 @@ def proof_settings(path):
     return mode, depth
 
 
+def descendants(pid):
+    """Every process below pid, found through /proc, deepest last."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found = []
+    stack = [pid]
+    while stack:
+        for child in children.get(stack.pop(), []):
+            found.append(child)
+            stack.append(child)
+    return found
+
+
+def stop_tree(process):
+    """Kill a timed-out proof and the engines that sby started in their own groups."""
+    for pid in reversed(descendants(process.pid)):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+
+
 def run_one(path, build, limit):
     """Run one proof and return its name, status, seconds and log tail."""
     name = path.stem
@@ -57,8 +86,7 @@ def run_one(path, build, limit):
         try:
             code = process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop_tree(process)
             code = None
     seconds = time.monotonic() - start
 
