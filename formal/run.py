@@ -16,6 +16,22 @@ ROOT = Path(__file__).resolve().parent.parent
 FORMAL = ROOT / "formal"
 
 
+def load_known_failures():
+    """Proofs that fail on the current design, each with its reason."""
+    known = {}
+    path = FORMAL / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"formal: known failure {name} gives no reason")
+            known[name] = reason.strip()
+    return known
+
+
 def proof_settings(path):
     """Read mode and depth from the options section of one sby file."""
     mode = depth = None
@@ -126,6 +142,10 @@ def main():
     if not proofs:
         sys.exit("formal: no proof selected")
     settings = {p.stem: proof_settings(p) for p in proofs}
+    known = load_known_failures()
+    for name in known:
+        if not (FORMAL / f"{name}.sby").exists():
+            sys.exit(f"formal: known failure {name} names no proof")
     if args.list:
         for name, (mode, depth) in settings.items():
             print(f"{name:28} {mode:6} {depth}")
@@ -151,16 +171,22 @@ def main():
     (build / "summary.txt").write_text(summary + "\n")
     print(summary)
 
-    failed = [r for r in results if r[1] != "PASS"]
+    # A listed proof may fail only with FAIL, a counterexample; an error or a
+    # time-out still fails the target
+    failed = [r for r in results if r[1] != "PASS" and not (r[0] in known and r[1] == "FAIL")]
+    expected = [r for r in results if r[1] == "FAIL" and r[0] in known]
+    fixed = [r for r in results if r[1] == "PASS" and r[0] in known]
     for name, status, _, tail in failed:
         print(f"formal: {name} {status}, end of {build / (name + '.log')}:")
         for line in tail:
             print(f"  {line}")
-    if failed:
-        print(f"formal: {len(failed)} of {len(results)} proofs failed")
-        return 1
-    print(f"formal: all {len(results)} proofs passed")
-    return 0
+    for name, _, _, _ in expected:
+        print(f"formal: {name} fails as listed in known_failures.txt: {known[name]}")
+    for name, _, _, _ in fixed:
+        print(f"formal: {name} is listed as a known failure but passes; take it off the list")
+    passed = len(results) - len(failed) - len(expected)
+    print(f"formal: {passed} passed, {len(expected)} known failures, {len(failed)} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
