@@ -1,0 +1,145 @@
+// Queue accounting rules for one instruction queue
+
+module etq_queue_rules
+  import etq_pkg::*;
+#(
+    parameter bit DRIVE = 1'b0
+) (
+    input logic                          i_clk,
+    input logic                          i_rst_n,
+    input logic      [WORD_COUNT_W-1:0]  i_word,
+    input logic                          i_running,
+    input logic                          i_stop,
+    // Accepted pushes, tagged with their push number in arg[31:16]
+    input logic                          i_push,
+    input etq_instr_t                    i_push_instr,
+    input logic      [QUEUE_LEVEL_W-1:0] i_level,
+    // Command buses of the queue, PLAY, WINDOW, SET_FREQ, SET_PHASE and WAIT_BRANCH
+    input etq_cmd_t  [               3:0] i_cmd,
+    input etq_wait_cmd_t                 i_wait_cmd,
+    input etq_outcome_t                  i_outcome,
+    input logic                          i_illegal,
+    input logic                          i_late,
+    // Skip count that every WAIT_BRANCH of the trace carries
+    input logic      [       SKIP_W-1:0] i_skip
+);
+
+  localparam int TAG_COUNT_W = 16;
+  localparam int BUSES = 5;
+
+  typedef logic [TAG_COUNT_W-1:0] count_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  tag_t                  word_tag;
+  count_t                pushed_r;
+  count_t                next_r;
+  count_t                next_nxt;
+  logic                  owed_r;
+  logic                  late_seen_r;
+  logic                  on_time;
+  count_t                wait_number_r;
+  logic [BUSES-1:0]      delivered;
+  count_t [BUSES-1:0]    number;
+  tag_t   [BUSES-1:0]    target;
+  logic                  one_bus;
+  logic [QUEUE_LEVEL_W:0] unissued;
+  count_t                waiting;
+
+  assign word_tag = i_word[TAG_W-1:0];
+
+  // Gather the deliveries of this cycle
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      delivered[k] = i_cmd[k].valid;
+      number[k]    = i_cmd[k].arg[ARG_W-1-:TAG_COUNT_W];
+      target[k]    = i_cmd[k].word;
+    end
+    delivered[4] = i_wait_cmd.valid;
+    number[4]    = i_wait_cmd.timeout;
+    target[4]    = i_wait_cmd.word;
+    one_bus      = (delivered & (delivered - 1'b1)) == '0;
+  end
+
+  // Step the next expected push number past each delivery, and past the skip of a
+  // taken outcome
+  always_comb begin
+    next_nxt = next_r;
+    for (int k = 0; k < BUSES; k++) begin
+      if (delivered[k]) next_nxt = number[k] + 1'b1;
+    end
+    if (i_outcome.valid && i_outcome.taken) next_nxt = wait_number_r + 1'b1 + count_t'(i_skip);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r    <= '0;
+      next_r      <= '0;
+      owed_r      <= 1'b0;
+      late_seen_r <= 1'b0;
+    end else begin
+      late_seen_r <= late_seen_r || i_late;
+      pushed_r <= pushed_r + count_t'(i_push);
+      // A STOP discards every instruction pushed so far
+      if (i_stop) next_r <= pushed_r;
+      else next_r <= next_nxt;
+      if (i_stop || i_outcome.valid) owed_r <= 1'b0;
+      else if (i_wait_cmd.valid) owed_r <= 1'b1;
+      if (i_wait_cmd.valid) wait_number_r <= number[4];
+    end
+  end
+
+  assign unissued = {1'b0, i_level};
+  assign on_time  = !late_seen_r && !i_late;
+  assign waiting  = pushed_r - next_r;
+
+`ifdef FORMAL
+  // Pushes carry their push number, and an outcome answers a delivered wait
+  m_push_number :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_push || i_push_instr.arg[ARG_W-1-:TAG_COUNT_W] == pushed_r);
+  m_outcome :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_outcome.valid || (owed_r && !i_wait_cmd.valid &&
+      !(i_outcome.taken && i_outcome.timeout)));
+`endif
+
+  // Commands of a program on time leave in push order, one a cycle, none lost, repeated
+  // or skipped without cause. A late instruction can share a word with the next one.
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !on_time || ((!delivered[0] || number[0] == next_r) && (!delivered[1] ||
+      number[1] == next_r) && (!delivered[2] || number[2] == next_r) && (!delivered[3] ||
+      number[3] == next_r) && (!delivered[4] || number[4] == next_r)));
+  a_one_bus :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !on_time || one_bus);
+  a_no_illegal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !on_time || !i_illegal);
+
+  // Commands reach their units CMD_LEAD words ahead, only while running, never in the
+  // stop cycle
+  for (genvar k = 0; k < BUSES; k++) begin : g_bus
+    a_lead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !delivered[k] || (i_running && !i_stop && target[k] == word_tag + tag_t'(CMD_LEAD)));
+  end
+
+  // Every pushed instruction is unissued, pending or gone
+  a_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      waiting[TAG_COUNT_W-1] || (count_t'(unissued) <= waiting &&
+      waiting <= count_t'(unissued) + count_t'(PENDING_DEPTH)));
+
+  // A queue that waits delivers nothing
+  a_wait_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_r || delivered == '0);
+
+  c_delivered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) delivered != '0 && next_r > 2);
+  c_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      DRIVE && i_outcome.valid && i_outcome.taken && i_skip != '0);
+  c_resumed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) delivered != '0 && wait_number_r != '0
+      && next_r == wait_number_r + 1'b1 + count_t'(i_skip) && i_skip != '0);
+
+endmodule
