@@ -46,6 +46,19 @@ trace in reset.
 A unit that is sized by parameters is elaborated alone with ``-G`` in its own
 ``read_slang`` call, and the harness instantiates it without an override.
 
+Checkers in simulation
+----------------------
+
+``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds ``etq_axil_rules``
+into every ``etq_regs_axi`` inside ``ifndef SYNTHESIS``, so the AXI4-Lite rules
+run as concurrent assertions in every top-level test. Outside ``FORMAL`` the
+manager rules that the proof assumes are asserted on the testbench, and the
+checker adds implication forms of the response rules. The other checkers are not
+bound yet. Their properties are written in the same one-expression form and
+are legal concurrent SVA, but their assumptions (one symbolic table, numbered
+results, tagged pushes) hold only in the proofs, so they need a simulation
+mode before they can be bound.
+
 Proofs
 ------
 

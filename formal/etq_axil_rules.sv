@@ -14,7 +14,6 @@ module etq_axil_rules
     input logic [AXI_RESP_W-1:0] i_bresp,
     input logic                  i_bvalid,
     input logic                  i_bready,
-    input logic [AXI_ADDR_W-1:0] i_araddr,
     input logic                  i_arvalid,
     input logic                  i_arready,
     input logic [AXI_DATA_W-1:0] i_rdata,
@@ -32,8 +31,11 @@ module etq_axil_rules
   logic                  ar_fire;
   logic                  r_fire;
 
-  // Previous cycle
+  // Previous cycle. The reset flag starts low, so the first cycle of a proof, before
+  // any reset, is not checked.
+  // verilator lint_off PROCASSINIT
   logic                  reset_r = 1'b0;
+  // verilator lint_on PROCASSINIT
   logic                  aw_stall_r;
   logic                  w_stall_r;
   logic                  ar_stall_r;
@@ -41,7 +43,6 @@ module etq_axil_rules
   logic                  r_stall_r;
   logic [AXI_ADDR_W-1:0] awaddr_r;
   logic [AXI_DATA_W-1:0] wdata_r;
-  logic [AXI_ADDR_W-1:0] araddr_r;
   logic [AXI_RESP_W-1:0] bresp_r;
   logic [AXI_RESP_W-1:0] rresp_r;
   logic [AXI_DATA_W-1:0] rdata_r;
@@ -69,7 +70,6 @@ module etq_axil_rules
     r_stall_r  <= i_rst_n && i_rvalid && !i_rready;
     awaddr_r   <= i_awaddr;
     wdata_r    <= i_wdata;
-    araddr_r   <= i_araddr;
     bresp_r    <= i_bresp;
     rresp_r    <= i_rresp;
     rdata_r    <= i_rdata;
@@ -98,7 +98,7 @@ module etq_axil_rules
     end
   end
 
-  // Manager rules, assumed by the proofs
+  // Manager rules, assumed by the proofs and checked on the testbench in simulation
 `ifdef FORMAL
   m_awvalid_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -107,8 +107,16 @@ module etq_axil_rules
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !w_stall_r || (i_wvalid && i_wdata == wdata_r));
   m_arvalid_held :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ar_stall_r || (i_arvalid && i_araddr == araddr_r));
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !ar_stall_r || i_arvalid);
+`else
+  m_awvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !aw_stall_r || (i_awvalid && i_awaddr == awaddr_r));
+  m_wvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !w_stall_r || (i_wvalid && i_wdata == wdata_r));
+  m_arvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !ar_stall_r || i_arvalid);
 `endif
 
   // Nothing offered or taken in reset and in the first cycle after it

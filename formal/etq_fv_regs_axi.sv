@@ -10,7 +10,6 @@ module etq_fv_regs_axi
     input logic [AXI_DATA_W-1:0] i_s_axil_wdata,
     input logic                  i_s_axil_wvalid,
     input logic                  i_s_axil_bready,
-    input logic [AXI_ADDR_W-1:0] i_s_axil_araddr,
     input logic                  i_s_axil_arvalid,
     input logic                  i_s_axil_rready,
     // Free register bank answers
@@ -94,7 +93,6 @@ module etq_fv_regs_axi
       .i_bresp  (bresp),
       .i_bvalid (bvalid),
       .i_bready (i_s_axil_bready),
-      .i_araddr (i_s_axil_araddr),
       .i_arvalid(i_s_axil_arvalid),
       .i_arready(arready),
       .i_rdata  (rdata),

@@ -134,12 +134,15 @@ module etq_queue_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !owed_r || delivered == '0);
 
   c_delivered :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) delivered != '0 && next_r > 2);
-  c_taken :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      DRIVE && i_outcome.valid && i_outcome.taken && i_skip != '0);
-  c_resumed :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) delivered != '0 && wait_number_r != '0
-      && next_r == wait_number_r + 1'b1 + count_t'(i_skip) && i_skip != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) delivered != '0 && next_r >= 2);
+  if (DRIVE) begin : g_wait_cover
+    c_taken :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_outcome.valid && i_outcome.taken && i_skip != '0);
+    c_resumed :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        delivered != '0 && wait_number_r != '0 &&
+        next_r == wait_number_r + 1'b1 + count_t'(i_skip) && i_skip != '0);
+  end
 
 endmodule

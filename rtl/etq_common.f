@@ -18,3 +18,4 @@ etq_regs_counters.sv
 etq_regs_env.sv
 etq_regs.sv
 etq_top.sv
+-F ../formal/etq_sim.f

@@ -1,0 +1,2 @@
+etq_axil_rules.sv
+etq_sim_bind.sv
