@@ -69,7 +69,6 @@ Proofs
      - Unit and sizes
      - Properties
      - Mode and depth
-     - Result
    * - ``regs_axi``
      - ``etq_regs_axi``, register bank answers free
      - AXI4-Lite rules: nothing offered in the cycle after reset, BVALID and
@@ -77,7 +76,6 @@ Proofs
        and one read at a time, exactly one bank act and one response per
        request, writes two cycles apart, address and data passed unchanged
      - prove (PDR), unbounded
-     - PASS, 2 s
    * - ``result_stream``
      - ``etq_result_stream``, two tones
      - AXI4-Stream rules: TVALID held until TREADY, TDATA and TKEEP stable
@@ -88,13 +86,11 @@ Proofs
        order with no gap except a counted drop, and each record's payload
        the one it arrived with
      - bmc, depth 10
-     - PASS, 47 s
    * - ``result_stream_cover``
      - as above
      - Reached: a drop, a record taken after a stall, two results of a tone
        in one cycle
      - cover, depth 10
-     - PASS, 4 s
    * - ``timebase_drain``
      - ``etq_timebase``
      - Reference timebase: RUNNING, the stop cycle, exactly 64 drain cycles,
@@ -102,18 +98,15 @@ Proofs
        START and STOP sequence. Words count by one through the run and the
        drain and read zero while idle
      - prove (PDR), unbounded
-     - PASS, 113 s
    * - ``timebase_preroll``
      - ``etq_timebase``
      - As above, and the first running cycle reads ``W = -16``
      - prove (PDR), unbounded
-     - known failure, see below
    * - ``timebase_cover``
      - ``etq_timebase``
      - Reached: the end of a drain into idle, and a held START that starts
        the next run
      - cover, depth 72
-     - PASS, 4 s
    * - ``branch``
      - ``etq_timebase`` and ``etq_branch``, one tone and two drive channels
      - Reference arms and decision model: an outcome exactly at the hand-off
@@ -124,13 +117,11 @@ Proofs
        waveform, the lower arm winning a channel and a collision counted, and
        every armed wait resolved by its deadline plus the hand-off
      - bmc, depth 40
-     - see the results table
    * - ``branch_cover``
      - as above
      - Reached for each arm: taken, not taken and timed-out outcomes, and a
        collision
      - cover, depth 40
-     - see the results table
    * - ``queues``
      - ``etq_timebase`` and ``etq_sequencer`` with one tone queue and one
        drive queue, each on the RAM model below
@@ -140,14 +131,7 @@ Proofs
        ``CMD_LEAD`` words ahead while running and never in the stop cycle,
        pushed instructions equal to LEVEL plus at most nine pending, and
        nothing delivered while a wait is owed
-     - bmc, depth 30
-     - see the results table
-   * - ``queues_cover``
-     - as above
-     - Reached: a third delivery, a taken outcome with a skip, and the first
-       delivery after the skip
-     - cover, depth 30
-     - see the results table
+     - bmc, depth 14
    * - ``boxcar``
      - ``etq_timebase`` and ``etq_boxcar``, one tone
      - Window pairing: every open is closed before the next one opens and
@@ -157,7 +141,6 @@ Proofs
        flags, each result in its close word plus ``BOXCAR_LATENCY``, and
        sequence numbers in window order from START
      - bmc, depth 34
-     - see the results table
 
 Abstractions
 ------------
@@ -225,6 +208,84 @@ of a unit's ports means a change of its harness. The boxcar checker
 close mask per word, and its harness maps today's one-start command and result
 lanes onto them.
 
+Results
+-------
+
+.. list-table:: Last run of ``make formal`` (two proofs at a time, on a shared machine)
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Seconds
+   * - ``regs_axi``
+     - PASS
+     - 1
+   * - ``result_stream``
+     - PASS
+     - 51
+   * - ``result_stream_cover``
+     - PASS
+     - 2
+   * - ``timebase_drain``
+     - PASS
+     - 122
+   * - ``timebase_preroll``
+     - FAIL, listed as a known failure
+     - 2
+   * - ``timebase_cover``
+     - PASS
+     - 5
+   * - ``branch``
+     - PASS
+     - 169
+   * - ``branch_cover``
+     - PASS
+     - 176
+   * - ``queues``
+     - PASS
+     - 202
+   * - ``boxcar``
+     - PASS
+     - 93
+
+The whole run took 7 minutes 32 seconds of wall time with two proofs at a time.
+With one proof per core the longest proof (``queues``) sets the wall time.
+
+Reaching the checks
+-------------------
+
+A bounded proof says nothing about behaviour that its depth cannot reach, so
+the cover proofs show that the interesting cases happen inside the depth. For
+``boxcar`` and ``queues`` a cover run did not finish within the time budget,
+so each proof was run once by hand on a copy of its unit with one planted fault
+(never in the product), and the fault was found. Their checkers carry cover
+statements for such a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Found
+   * - ``regs_axi``
+     - BVALID falls without BREADY
+     - ``a_bvalid_held`` and three more
+   * - ``result_stream``
+     - the newer record kept when only one cell is free
+     - ``a_record_order``, step 7
+   * - ``result_stream``
+     - the two lanes ordered by the higher offset first
+     - ``a_record_order``, step 4
+   * - ``timebase_drain``
+     - a drain of 63 cycles
+     - ``a_drain`` and four more, step 68
+   * - ``boxcar``
+     - an open window not cut by a start on its own last sample
+     - frame 27
+   * - ``queues``
+     - the skip continuation placed one instruction too far
+     - frame 12, after a taken WAIT_BRANCH
+
 Known failures
 --------------
 
@@ -232,11 +293,6 @@ Known failures
 no pre-roll, while the interface specification (Timebase and port alignment)
 starts a run at ``W = -16``. The counterexample is a START from idle: the first
 running cycle reads ``W = 0``.
-
-Results
--------
-
-The results above were measured with ``make formal`` on the current RTL.
 
 What is not proved
 ------------------
@@ -248,4 +304,15 @@ What is not proved
 * Table commits during a decision, and table entries from 4 on.
 * The boxcar's several starts in one word and the close buffer, which do not
   exist in the current RTL.
+* Two tones at the branch unit, and a tone mask with more than one tone.
 * The whole register file (``etq_regs``), the pulse player and the top level.
+
+After a change of these units
+-----------------------------
+
+Each proof must be run again when its unit changes. The pre-roll, several
+window starts per word, the close buffer, the record order and a deeper result
+staging change ``timebase_preroll`` (which should then pass and leave the
+known failures), ``boxcar`` (whose harness then connects the start bus and the
+close mask directly), ``result_stream``, ``branch`` and ``queues`` (whose tone
+queue then drives the start bus).

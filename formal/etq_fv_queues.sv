@@ -131,15 +131,6 @@ module etq_fv_queues
     end
   end
 
-  // Steer the cover traces: start at once, never stop, and keep pushed words small.
-  // The traces then still obey every assumption of the proof.
-`ifdef COVER_HINTS
-  always_comb begin
-    if (started_r) assume (!i_stop && (i_start == !running));
-    if (i_push_valid) assume (push_word[WORD_COUNT_W-1:6] == '0);
-  end
-`endif
-
   // Hold the skip count
   logic [SKIP_W-1:0] skip_r;
 

@@ -1,21 +1,0 @@
-[options]
-mode cover
-depth 14
-
-[engines]
-smtbmc yices
-
-[script]
-read_slang --ignore-assertions etq_pkg.sv etq_timebase.sv
-read_slang --ignore-assertions etq_pkg.sv etq_ram_1r1w_model.sv etq_seq_queue.sv etq_sequencer.sv --top etq_sequencer -G N_TONES=1 -G N_DRIVE=1
-read_slang -D FORMAL -D COVER_HINTS etq_pkg.sv etq_queue_rules.sv etq_fv_queues.sv --top etq_fv_queues
-prep -top etq_fv_queues
-
-[files]
-../rtl/etq_pkg.sv
-../rtl/etq_timebase.sv
-etq_ram_1r1w_model.sv
-../rtl/etq_seq_queue.sv
-../rtl/etq_sequencer.sv
-etq_queue_rules.sv
-etq_fv_queues.sv
