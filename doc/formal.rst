@@ -219,16 +219,16 @@ Results
      - Seconds
    * - ``regs_axi``
      - PASS
-     - 1
+     - 2
    * - ``result_stream``
      - PASS
-     - 51
+     - 71
    * - ``result_stream_cover``
      - PASS
-     - 2
+     - 3
    * - ``timebase_drain``
      - PASS
-     - 122
+     - 114
    * - ``timebase_preroll``
      - FAIL, listed as a known failure
      - 2
@@ -237,19 +237,22 @@ Results
      - 5
    * - ``branch``
      - PASS
-     - 169
+     - 292
    * - ``branch_cover``
      - PASS
-     - 176
+     - 227
    * - ``queues``
      - PASS
-     - 202
+     - 235
    * - ``boxcar``
      - PASS
-     - 93
+     - 164
 
-The whole run took 7 minutes 32 seconds of wall time with two proofs at a time.
-With one proof per core the longest proof (``queues``) sets the wall time.
+The whole run took 9 minutes 47 seconds of wall time with two proofs at a time,
+while other jobs loaded the machine (an earlier run of the same proofs took 7
+minutes 32 seconds). With one proof per core the longest proof sets the wall
+time. ``branch`` took up to 292 s, so a slower machine can reach the 420 s
+time-out, which fails the target.
 
 Reaching the checks
 -------------------

@@ -43,8 +43,7 @@ module etq_arm_rules
       end
       for (int l = 0; l < LANES; l++) begin
         // The lane with the higher offset is the later window and is applied last
-        if (hit[t][l] && !(hit[t][1-l] && i_result[t][1-l].offset > i_result[t][l].offset))
-        begin
+        if (hit[t][l] && !(hit[t][1-l] && i_result[t][1-l].offset > i_result[t][l].offset)) begin
           rv_now[t]           = i_result[t][l].state;
           rv_now[MAX_TONES+t] = i_result[t][l].leak;
         end
@@ -67,26 +66,26 @@ module etq_arm_rules
   end
 
   // Reference arms
-  logic [N_DRIVE-1:0]                    owed_r;
-  tag_t [N_DRIVE-1:0]                    arm_word_r;
-  logic [N_DRIVE-1:0][OFFSET_W-1:0]      arm_offset_r;
-  logic [N_DRIVE-1:0][N_TONES-1:0]       left_r;
-  tag_t [N_DRIVE-1:0]                    deadline_r;
-  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0]   first_r;
-  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0]   last_r;
-  logic [N_DRIVE-1:0]                    decided_r;
-  tag_t [N_DRIVE-1:0]                    handoff_r;
-  logic [N_DRIVE-1:0]                    taken_r;
-  logic [N_DRIVE-1:0]                    expired_r;
-  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0]   winner_r;
+  logic [N_DRIVE-1:0]                  owed_r;
+  tag_t [N_DRIVE-1:0]                  arm_word_r;
+  logic [N_DRIVE-1:0][   OFFSET_W-1:0] arm_offset_r;
+  logic [N_DRIVE-1:0][    N_TONES-1:0] left_r;
+  tag_t [N_DRIVE-1:0]                  deadline_r;
+  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0] first_r;
+  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0] last_r;
+  logic [N_DRIVE-1:0]                  decided_r;
+  tag_t [N_DRIVE-1:0]                  handoff_r;
+  logic [N_DRIVE-1:0]                  taken_r;
+  logic [N_DRIVE-1:0]                  expired_r;
+  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0] winner_r;
 
-  logic [N_DRIVE-1:0][N_TONES-1:0]       counts;
-  logic [N_DRIVE-1:0]                    reached;
-  logic [N_DRIVE-1:0]                    satisfy;
-  logic [N_DRIVE-1:0]                    expire;
-  logic [N_DRIVE-1:0]                    found;
-  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0]   winner;
-  logic [N_DRIVE-1:0]                    due;
+  logic [N_DRIVE-1:0][    N_TONES-1:0] counts;
+  logic [N_DRIVE-1:0]                  reached;
+  logic [N_DRIVE-1:0]                  satisfy;
+  logic [N_DRIVE-1:0]                  expire;
+  logic [N_DRIVE-1:0]                  found;
+  logic [N_DRIVE-1:0][ENTRY_IDX_W-1:0] winner;
+  logic [N_DRIVE-1:0]                  due;
 
   always_comb begin
     for (int d = 0; d < N_DRIVE; d++) begin
@@ -109,8 +108,8 @@ module etq_arm_rules
       satisfy[d] = owed_r[d] && !decided_r[d] && reached[d] && ((left_r[d] & ~counts[d]) == '0);
       expire[d]  = owed_r[d] && !decided_r[d] && !satisfy[d] && (close_word == deadline_r[d]);
 
-      found[d]  = 1'b0;
-      winner[d] = '0;
+      found[d]   = 1'b0;
+      winner[d]  = '0;
       for (int e = TABLE_ENTRIES - 1; e >= 0; e--) begin
         if (match[e] && ENTRY_IDX_W'(e) >= first_r[d] && ENTRY_IDX_W'(e) <= last_r[d]) begin
           found[d]  = 1'b1;

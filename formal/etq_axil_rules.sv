@@ -159,10 +159,16 @@ module etq_axil_rules
   // Same rules in implication form for the simulator
   s_bvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_bvalid && !i_bready |=> i_bvalid && $stable(i_bresp));
+      i_bvalid && !i_bready |=> i_bvalid && $stable(
+      i_bresp
+  ));
   s_rvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rvalid && !i_rready |=> i_rvalid && $stable(i_rresp) && $stable(i_rdata));
+      i_rvalid && !i_rready |=> i_rvalid && $stable(
+      i_rresp
+  ) && $stable(
+      i_rdata
+  ));
   s_write_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |=> !i_write);
   s_bvalid_owed :

@@ -69,13 +69,13 @@ module etq_fv_boxcar
 
   // Map the one-start command onto the start bus, and the results onto close masks
   always_comb begin
-    window_starts        = '0;
-    window_starts.word   = i_window_cmd.word;
-    window_starts.start[i_window_cmd.offset] = 1'b1;
+    window_starts                             = '0;
+    window_starts.word                        = i_window_cmd.word;
+    window_starts.start[i_window_cmd.offset]  = 1'b1;
     window_starts.len_m1[i_window_cmd.offset] = i_window_cmd.arg[WINDOW_LEN_W-1:0];
-    close     = '0;
-    truncated = '0;
-    aborted   = '0;
+    close                                     = '0;
+    truncated                                 = '0;
+    aborted                                   = '0;
     for (int l = 0; l < 2; l++) begin
       if (result[l].valid) begin
         close[result[l].offset]     = 1'b1;

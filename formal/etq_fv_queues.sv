@@ -3,15 +3,15 @@
 module etq_fv_queues
   import etq_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_start,
-    input logic                        i_stop,
-    input logic                        i_push_valid,
-    input logic       [QUEUE_IDX_W-1:0] i_push_queue,
-    input etq_instr_t                  i_push_instr,
-    input etq_outcome_t                i_outcome,
-    input logic       [     SKIP_W-1:0] i_skip
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_start,
+    input logic                           i_stop,
+    input logic                           i_push_valid,
+    input logic         [QUEUE_IDX_W-1:0] i_push_queue,
+    input etq_instr_t                     i_push_instr,
+    input etq_outcome_t                   i_outcome,
+    input logic         [     SKIP_W-1:0] i_skip
 );
 
   localparam int N_QUEUES = 2;
@@ -88,11 +88,11 @@ module etq_fv_queues
 
   // Pushes as the register file gives them: never back to back, never in the stop
   // cycle, never to a full queue, legal opcodes only, and words rising within each queue
-  logic [N_QUEUES-1:0]                   push;
-  logic                                  push_r;
-  logic [N_QUEUES-1:0]                   pushed_any_r;
-  logic [N_QUEUES-1:0][WORD_COUNT_W-1:0] last_word_r;
-  logic [WORD_COUNT_W-1:0]               push_word;
+  logic [    N_QUEUES-1:0]                   push;
+  logic                                      push_r;
+  logic [    N_QUEUES-1:0]                   pushed_any_r;
+  logic [    N_QUEUES-1:0][WORD_COUNT_W-1:0] last_word_r;
+  logic [WORD_COUNT_W-1:0]                   push_word;
 
   assign push_word = i_push_instr.sample[SAMPLE_COUNT_W-1:OFFSET_W];
 

@@ -65,8 +65,17 @@ module etq_fv_result_stream
   } tag_t;
 
   function automatic tag_t tag_of(input etq_record_t record);
-    return '{record.i[SEQ_W-1:0], record.q[SEQ_W-1:0], record.tone, record.state, record.leak,
-             record.truncated, record.aborted};
+    return
+    '{
+        record.i[SEQ_W-1:0],
+        record.q[SEQ_W-1:0],
+        record.tone,
+        record.state,
+        record.leak,
+        record.truncated,
+        record.aborted
+    }
+    ;
   endfunction
 
   function automatic tag_t tag_record(input logic [SEQ_W-1:0] seq, input int tone);
@@ -95,13 +104,19 @@ module etq_fv_result_stream
 
     for (genvar l = 0; l < 2; l++) begin : g_lane
       m_tagged :
-      assume property (@(posedge i_clk)
-          !i_result[t][l].valid || tag_of(lane_record[l]) == tag_record(i_result[t][l].seq, t));
+      assume property (@(posedge i_clk) !i_result[t][l].valid || tag_of(
+          lane_record[l]
+      ) == tag_record(
+          i_result[t][l].seq, t
+      ));
     end
 
     a_payload :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !tkeep[RECORD_KEEP_W*t] || tag_of(seen) == tag_record(seen.seq, t));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !tkeep[RECORD_KEEP_W*t] || tag_of(
+        seen
+    ) == tag_record(
+        seen.seq, t
+    ));
   end
 
 endmodule

@@ -5,23 +5,23 @@ module etq_queue_rules
 #(
     parameter bit DRIVE = 1'b0
 ) (
-    input logic                          i_clk,
-    input logic                          i_rst_n,
-    input logic      [WORD_COUNT_W-1:0]  i_word,
-    input logic                          i_running,
-    input logic                          i_stop,
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic          [ WORD_COUNT_W-1:0] i_word,
+    input logic                              i_running,
+    input logic                              i_stop,
     // Accepted pushes, tagged with their push number in arg[31:16]
-    input logic                          i_push,
-    input etq_instr_t                    i_push_instr,
-    input logic      [QUEUE_LEVEL_W-1:0] i_level,
+    input logic                              i_push,
+    input etq_instr_t                        i_push_instr,
+    input logic          [QUEUE_LEVEL_W-1:0] i_level,
     // Command buses of the queue, PLAY, WINDOW, SET_FREQ, SET_PHASE and WAIT_BRANCH
-    input etq_cmd_t  [               3:0] i_cmd,
-    input etq_wait_cmd_t                 i_wait_cmd,
-    input etq_outcome_t                  i_outcome,
-    input logic                          i_illegal,
-    input logic                          i_late,
+    input etq_cmd_t      [              3:0] i_cmd,
+    input etq_wait_cmd_t                     i_wait_cmd,
+    input etq_outcome_t                      i_outcome,
+    input logic                              i_illegal,
+    input logic                              i_late,
     // Skip count that every WAIT_BRANCH of the trace carries
-    input logic      [       SKIP_W-1:0] i_skip
+    input logic          [       SKIP_W-1:0] i_skip
 );
 
   localparam int TAG_COUNT_W = 16;
@@ -30,20 +30,20 @@ module etq_queue_rules
   typedef logic [TAG_COUNT_W-1:0] count_t;
   typedef logic [TAG_W-1:0] tag_t;
 
-  tag_t                  word_tag;
-  count_t                pushed_r;
-  count_t                next_r;
-  count_t                next_nxt;
-  logic                  owed_r;
-  logic                  late_seen_r;
-  logic                  on_time;
-  count_t                wait_number_r;
-  logic [BUSES-1:0]      delivered;
-  count_t [BUSES-1:0]    number;
-  tag_t   [BUSES-1:0]    target;
-  logic                  one_bus;
-  logic [QUEUE_LEVEL_W:0] unissued;
-  count_t                waiting;
+  tag_t                     word_tag;
+  count_t                   pushed_r;
+  count_t                   next_r;
+  count_t                   next_nxt;
+  logic                     owed_r;
+  logic                     late_seen_r;
+  logic                     on_time;
+  count_t                   wait_number_r;
+  logic   [      BUSES-1:0] delivered;
+  count_t [      BUSES-1:0] number;
+  tag_t   [      BUSES-1:0] target;
+  logic                     one_bus;
+  logic   [QUEUE_LEVEL_W:0] unissued;
+  count_t                   waiting;
 
   assign word_tag = i_word[TAG_W-1:0];
 

@@ -88,8 +88,7 @@ module etq_run_rules
   a_stop_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run_stop == (state_r == MODEL_STOP));
   a_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stopping == (state_r == MODEL_DRAIN));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stopping == (state_r == MODEL_DRAIN));
   a_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_idle == (state_r == MODEL_IDLE));
   a_held :
@@ -99,8 +98,7 @@ module etq_run_rules
 
   // Words count through the run and the drain, and read zero while idle
   a_idle_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != MODEL_IDLE || i_word == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != MODEL_IDLE || i_word == '0);
   a_word_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !counting_r || begin_r || state_r == MODEL_IDLE || i_word == word_r + 1'b1);

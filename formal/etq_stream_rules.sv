@@ -3,19 +3,19 @@
 module etq_stream_rules
   import etq_pkg::*;
 #(
-    parameter int N_TONES = 2,
+    parameter int N_TONES  = 2,
     // Staging for 16 records, the offered transfer and two results whose drop is
     // reported a cycle after their arrival
     parameter int HELD_MAX = 19
 ) (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input etq_result_t [     N_TONES-1:0][1:0] i_result,
-    input logic        [N_TONES*RECORD_W-1:0]  i_tdata,
-    input logic        [ N_TONES*RECORD_KEEP_W-1:0] i_tkeep,
-    input logic                                i_tvalid,
-    input logic                                i_tready,
-    input logic        [     2*N_TONES-1:0]    i_drop
+    input logic                                         i_clk,
+    input logic                                         i_rst_n,
+    input etq_result_t [              N_TONES-1:0][1:0] i_result,
+    input logic        [     N_TONES*RECORD_W-1:0]      i_tdata,
+    input logic        [N_TONES*RECORD_KEEP_W-1:0]      i_tkeep,
+    input logic                                         i_tvalid,
+    input logic                                         i_tready,
+    input logic        [            2*N_TONES-1:0]      i_drop
 );
 
   localparam int COUNT_W = 8;
@@ -24,12 +24,12 @@ module etq_stream_rules
 
   typedef logic [SEQ_W-1:0] seq_t;
 
-  logic                                      fire;
-  logic                                      stall_r;
-  logic [N_TONES*RECORD_W-1:0]               tdata_r;
-  logic [N_TONES*RECORD_KEEP_W-1:0]          tkeep_r;
-  etq_record_t [N_TONES-1:0]                 slot;
-  logic [N_TONES-1:0]                        filled;
+  logic                                    fire;
+  logic                                    stall_r;
+  logic        [     N_TONES*RECORD_W-1:0] tdata_r;
+  logic        [N_TONES*RECORD_KEEP_W-1:0] tkeep_r;
+  etq_record_t [              N_TONES-1:0] slot;
+  logic        [              N_TONES-1:0] filled;
 
   assign fire = i_tvalid && i_tready;
 
@@ -60,22 +60,22 @@ module etq_stream_rules
     logic [RECORD_KEEP_W-1:0] keep;
     seq_t                     in_next_r;
     seq_t                     out_next_r;
-    logic [WINDOW-1:0]        gone_r;
-    logic [WINDOW-1:0]        gone_nxt;
-    logic [DISTANCE_W:0]      skipped;
+    logic [       WINDOW-1:0] gone_r;
+    logic [       WINDOW-1:0] gone_nxt;
+    logic [     DISTANCE_W:0] skipped;
     seq_t                     expected;
-    seq_t                     lane_seq_r       [2];
-    logic [COUNT_W-1:0]       held_r;
-    logic [1:0]               arrived;
-    logic [1:0]               arrived_r;
-    logic [1:0]               dropped;
+    seq_t                     lane_seq_r [2];
+    logic [      COUNT_W-1:0] held_r;
+    logic [              1:0] arrived;
+    logic [              1:0] arrived_r;
+    logic [              1:0] dropped;
     logic                     taken;
-    logic [COUNT_W-1:0]       quiet_r;
+    logic [      COUNT_W-1:0] quiet_r;
 
-    assign keep      = i_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W];
-    assign arrived   = {i_result[t][1].valid, i_result[t][0].valid};
-    assign dropped   = i_drop[2*t+:2];
-    assign taken     = fire && filled[t];
+    assign keep    = i_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W];
+    assign arrived = {i_result[t][1].valid, i_result[t][0].valid};
+    assign dropped = i_drop[2*t+:2];
+    assign taken   = fire && filled[t];
 
     // Skip the dropped sequence numbers ahead of the next expected record
     always_comb begin

@@ -6,14 +6,14 @@ module etq_window_rules
     // Cycles from the word's own cycle to its close mask
     parameter int CLOSE_LATENCY = BOXCAR_LATENCY
 ) (
-    input logic                                  i_clk,
-    input logic                                  i_rst_n,
-    input logic            [ WORD_COUNT_W-1:0]   i_word,
-    input logic                                  i_running,
-    input logic                                  i_stop,
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input logic            [    WORD_COUNT_W-1:0] i_word,
+    input logic                                   i_running,
+    input logic                                   i_stop,
     // Window starts as delivered, CMD_LEAD cycles ahead of their word
-    input logic                                  i_cmd_valid,
-    input etq_window_cmd_t                       i_cmd,
+    input logic                                   i_cmd_valid,
+    input etq_window_cmd_t                        i_cmd,
     // Closes of word W in cycle W + CLOSE_LATENCY, one bit per close sample
     input logic            [SAMPLES_PER_WORD-1:0] i_close,
     input logic            [SAMPLES_PER_WORD-1:0] i_truncated,
@@ -57,15 +57,15 @@ module etq_window_rules
   end
 
   // Reference window control: the word of this cycle and the first start of the next
-  starts_t           now;
-  logic              next_first;
-  logic              open_r;
-  logic [SPAN_W-1:0] left_r;
-  logic              open_nxt;
-  logic [SPAN_W-1:0] left_nxt;
-  mask_t             close_model;
-  mask_t             truncated_model;
-  mask_t             aborted_model;
+  starts_t              now;
+  logic                 next_first;
+  logic                 open_r;
+  logic    [SPAN_W-1:0] left_r;
+  logic                 open_nxt;
+  logic    [SPAN_W-1:0] left_nxt;
+  mask_t                close_model;
+  mask_t                truncated_model;
+  mask_t                aborted_model;
 
   assign now        = age_r[CMD_LEAD-1];
   assign next_first = age_r[CMD_LEAD-2].start[0];
