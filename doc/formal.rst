@@ -40,8 +40,8 @@ are read in a second ``read_slang`` call. A checker therefore sees only the
 ports of the unit. Every property is a clocked ``assert property`` of one
 expression, with the previous cycle held in the checker's own registers, and is
 also legal concurrent SVA for the simulator. Assumptions on the inputs sit in
-``ifdef FORMAL`` blocks of the checkers and harnesses. Each harness starts the
-trace in reset.
+the harnesses and in ``ifdef FORMAL`` blocks of the checkers. Each harness
+starts the trace in reset.
 
 A unit that is sized by parameters is elaborated alone with ``-G`` in its own
 ``read_slang`` call, and the harness instantiates it without an override.
