@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import subprocess
@@ -14,22 +15,41 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 SIM = ROOT / "tools" / "sim_cocotb.sh"
+VERILATOR = ROOT / "scripts" / "sim_verilator.sh"
+COVER = ROOT / "dv" / "coverage" / "etq_cover.sv"
 
 
-def load_manifests(pattern):
+def load_manifests(pattern, chosen=None):
     tests = []
     for manifest in sorted(ROOT.glob("dv/**/tests*.toml")):
         with open(manifest, "rb") as handle:
             data = tomllib.load(handle)
         for entry in data.get("test", []):
             entry["dir"] = manifest.parent
-            if pattern is None or re.search(pattern, entry["name"]):
-                tests.append(entry)
+            if pattern is not None and not re.search(pattern, entry["name"]):
+                continue
+            if chosen is not None and entry["name"] not in chosen:
+                continue
+            tests.append(entry)
     names = [t["name"] for t in tests]
     duplicates = {n for n in names if names.count(n) > 1}
     if duplicates:
         sys.exit(f"run_tests: duplicate test names {sorted(duplicates)}")
+    if chosen is not None:
+        missing = sorted(set(chosen) - set(names))
+        if missing:
+            sys.exit(f"run_tests: listed runs not in any manifest: {missing}")
     return tests
+
+
+def load_list(path):
+    """Read run names, one a line, with # comments."""
+    names = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.append(line)
+    return names
 
 
 def load_known_failures():
@@ -44,7 +64,7 @@ def load_known_failures():
     return known
 
 
-def sources_of(entry):
+def sources_of(entry, verilator=False):
     args = []
     for item in entry.get("filelists", []):
         args += ["-F", str(ROOT / item)]
@@ -54,11 +74,55 @@ def sources_of(entry):
         args.append(f"-G{name}={value}")
     for name in entry.get("defines", []):
         args.append(f"-D{name}")
-    args += entry.get("sim_args", [])
+    if not verilator:
+        args += entry.get("sim_args", [])
     return args
 
 
-def run_one(entry, build_root):
+def cover_defines():
+    """Enable the cover groups whose design signals exist."""
+    top = (ROOT / "rtl" / "etq_top.sv").read_text()
+    timebase = (ROOT / "rtl" / "etq_timebase.sv").read_text()
+    defines = []
+    if "etq_window_cmd_t" in top:
+        defines.append("-DETQ_COVER_WINDOW_BUS")
+    if "o_preroll" in timebase:
+        defines.append("-DETQ_COVER_PREROLL")
+    return defines
+
+
+def verilator_command(entry, build_root, build):
+    """Share one model among runs that compile the same sources."""
+    args = sources_of(entry, verilator=True)
+    if entry["top"] == "etq_top":
+        args += cover_defines() + [str(COVER)]
+    key = hashlib.sha1("\n".join([entry["top"]] + args).encode()).hexdigest()[:10]
+    model = build_root / "models" / f"{entry['top']}_{key}"
+    return [str(VERILATOR), str(model), str(build), entry["top"], entry["module"]] + args
+
+
+def build_models(tests, build_root, jobs):
+    """Compile each Verilator model once, ahead of the runs that share it."""
+    models = {}
+    for entry in tests:
+        cmd = verilator_command(entry, build_root, build_root / entry["name"])
+        models.setdefault(cmd[1], cmd)
+    env = dict(os.environ, ETQ_VERILATOR_BUILD_ONLY="1", ETQ_VERILATOR_JOBS=str(jobs))
+    failed = []
+    for model, cmd in models.items():
+        print(f"run_tests: compiling {Path(model).name}", flush=True)
+        start = time.time()
+        proc = subprocess.run(cmd, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True)
+        if proc.returncode != 0:
+            print(proc.stdout)
+            failed.append(Path(model).name)
+        print(f"run_tests: {Path(model).name} done in {time.time() - start:.0f} s, "
+              f"exit {proc.returncode}", flush=True)
+    return failed
+
+
+def run_one(entry, build_root, sim):
     build = build_root / entry["name"]
     env = dict(os.environ)
     paths = [str(entry["dir"]), str(ROOT / "dv")]
@@ -70,7 +134,10 @@ def run_one(entry, build_root):
         env["COCOTB_TEST_FILTER"] = entry["testcase"]
     for name, value in entry.get("env", {}).items():
         env[name] = str(value)
-    cmd = [str(SIM), str(build), entry["top"], entry["module"]] + sources_of(entry)
+    if sim == "verilator":
+        cmd = verilator_command(entry, build_root, build)
+    else:
+        cmd = [str(SIM), str(build), entry["top"], entry["module"]] + sources_of(entry)
     start = time.time()
     build.mkdir(parents=True, exist_ok=True)
     with open(build / "sim.log", "w") as log:
@@ -96,24 +163,36 @@ def read_results(build):
 
 
 def main():
+    sys.stdout.reconfigure(line_buffering=True)
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", help="regular expression on test names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--sim", choices=["default", "verilator"], default="default",
+                        help="run on the simulator, or on Verilator with line, branch and cover "
+                        "point coverage (one coverage.dat a run)")
+    parser.add_argument("--list", help="file of run names, one a line, to run instead of all")
     args = parser.parse_args()
 
-    tests = load_manifests(args.filter)
+    chosen = load_list(args.list) if args.list else None
+    tests = load_manifests(args.filter, chosen)
     known = load_known_failures()
     if not tests:
         print("run_tests: no tests selected")
         return 1
     build_root = Path(args.build)
-    print(f"run_tests: {len(tests)} runs on {args.jobs} jobs")
+    print(f"run_tests: {len(tests)} runs on {args.jobs} jobs, {args.sim} simulator")
+    if args.sim == "verilator":
+        broken = build_models(tests, build_root, args.jobs)
+        if broken:
+            print(f"run_tests: models failed to compile: {broken}")
+            print(f"0 passed, {len(tests)} failed")
+            return 1
 
     passed = failed = known_failed = 0
     problems = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, build_root) for t in tests]
+        futures = [pool.submit(run_one, t, build_root, args.sim) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             entry, build, code, seconds = future.result()
             cases = read_results(build)

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Run one cocotb test module on Verilator with coverage
+#   sim_verilator.sh MODEL_DIR RUN_DIR TOPLEVEL TEST_MODULES [Verilator arguments...]
+# Runs that give the same Verilator arguments share MODEL_DIR, so the model is
+# compiled once. With ETQ_VERILATOR_BUILD_ONLY set the script only compiles.
+# PYTHONPATH must already reach the test modules.
+set -euo pipefail
+
+model=$(realpath -m "$1")
+run=$(realpath -m "$2")
+top=$3
+modules=$4
+shift 4
+
+for tool in verilator cocotb-config flock; do
+  command -v "$tool" >/dev/null || { echo "sim_verilator: $tool not found" >&2; exit 2; }
+done
+mkdir -p "$model" "$run"
+
+# Build the model once per argument set, one builder at a time
+lib_dir=$(cocotb-config --lib-dir)
+harness=$(cocotb-config --share)/lib/verilator/verilator.cpp
+args=(--cc --exe --top-module "$top" --prefix Vtop -o Vtop
+  --vpi --public-flat-rw --timescale 1ns/1ps
+  --assert --coverage-line --coverage-user
+  --x-assign unique --x-initial unique
+  -Wno-fatal -Wno-lint -Wno-style
+  -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator"
+  "$@" "$harness")
+signature=$(printf '%s\n' "${args[@]}" | sha1sum | cut -d' ' -f1)
+jobs=${ETQ_VERILATOR_JOBS:-2}
+(
+  flock 9
+  if [ "$(cat "$model/signature" 2>/dev/null)" != "$signature" ]; then
+    echo "sim_verilator: compiling $top in $model"
+    rm -rf "$model/obj"
+    start=$SECONDS
+    verilator -Mdir "$model/obj" "${args[@]}" > "$model/verilate.log" 2>&1 || {
+      cat "$model/verilate.log" >&2; exit 3; }
+    # Optimize the evaluation code lightly and leave the large symbol tables unoptimized,
+    # because their compile dominates the build and they run once
+    make -C "$model/obj" -j "$jobs" -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
+      > "$model/make.log" 2>&1 || {
+      tail -n 40 "$model/make.log" >&2; exit 3; }
+    echo "$signature" > "$model/signature"
+    echo "sim_verilator: compiled $top in $((SECONDS - start)) s"
+  else
+    echo "sim_verilator: reusing the model in $model"
+  fi
+) 9> "$model/lock"
+
+if [ -n "${ETQ_VERILATOR_BUILD_ONLY:-}" ]; then
+  exit 0
+fi
+
+export COCOTB_TEST_MODULES=$modules
+export COCOTB_TOPLEVEL=$top
+export COCOTB_RESULTS_FILE=$run/results.xml
+export COCOTB_RANDOM_SEED=${COCOTB_RANDOM_SEED:-1}
+PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
+export PYGPI_PYTHON_BIN
+GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+export GPI_USERS
+
+# ETQ_RANDOM_INIT asks for a random start of every variable
+random_init=()
+if [ -n "${ETQ_RANDOM_INIT:-}" ]; then
+  random_init=(+verilator+rand+reset+2 "+verilator+seed+$ETQ_RANDOM_INIT")
+fi
+
+rm -f "$COCOTB_RESULTS_FILE" "$run/coverage.dat"
+echo "sim_verilator: $top with $modules in $run"
+cd "$run"
+# Keep the points of each instance apart, so every generate iteration of a cover counts alone
+"$model/obj/Vtop" --coverage-per-instance ${random_init[@]+"${random_init[@]}"} \
+  "+verilator+coverage+file+$run/coverage.dat"
