@@ -107,19 +107,25 @@ def build_models(tests, build_root, jobs):
     for entry in tests:
         cmd = verilator_command(entry, build_root, build_root / entry["name"])
         models.setdefault(cmd[1], cmd)
-    env = dict(os.environ, ETQ_VERILATOR_BUILD_ONLY="1", ETQ_VERILATOR_JOBS=str(jobs))
-    failed = []
-    for model, cmd in models.items():
-        print(f"run_tests: compiling {Path(model).name}", flush=True)
+    workers = min(len(models), max(1, jobs // 2))
+    env = dict(os.environ, ETQ_VERILATOR_BUILD_ONLY="1",
+               ETQ_VERILATOR_JOBS=str(max(1, jobs // workers)))
+
+    def build(cmd):
+        name = Path(cmd[1]).name
+        print(f"run_tests: compiling {name}")
         start = time.time()
         proc = subprocess.run(cmd, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True)
+        print(f"run_tests: {name} done in {time.time() - start:.0f} s, exit {proc.returncode}")
         if proc.returncode != 0:
             print(proc.stdout)
-            failed.append(Path(model).name)
-        print(f"run_tests: {Path(model).name} done in {time.time() - start:.0f} s, "
-              f"exit {proc.returncode}", flush=True)
-    return failed
+            return name
+        return None
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        results = list(pool.map(build, models.values()))
+    return [name for name in results if name]
 
 
 def run_one(entry, build_root, sim):
@@ -196,6 +202,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             entry, build, code, seconds = future.result()
             cases = read_results(build)
+            print(f"  run   {entry['name']} took {seconds:.0f} s")
             if cases is None or not cases:
                 failed += 1
                 problems.append(f"{entry['name']}: no results (exit {code}), see {build}/sim.log")

@@ -29,9 +29,21 @@ args=(--cc --exe --top-module "$top" --prefix Vtop -o Vtop
   "$@" "$harness")
 signature=$(printf '%s\n' "${args[@]}" | sha1sum | cut -d' ' -f1)
 jobs=${ETQ_VERILATOR_JOBS:-2}
+
+# A model is stale when its arguments changed or a file that Verilator read is newer
+stale() {
+  [ "$(cat "$model/signature" 2>/dev/null)" != "$signature" ] && return 0
+  local inputs
+  inputs=$(sed -e 's/^[^:]*://' -e 's/\\$//' "$model/obj/Vtop__ver.d" | tr ' ' '\n')
+  for input in $inputs; do
+    [ "$input" -nt "$model/signature" ] && return 0
+  done
+  return 1
+}
+
 (
   flock 9
-  if [ "$(cat "$model/signature" 2>/dev/null)" != "$signature" ]; then
+  if stale; then
     echo "sim_verilator: compiling $top in $model"
     rm -rf "$model/obj"
     start=$SECONDS
