@@ -41,3 +41,18 @@ clean:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $$(nproc)
+
+.PHONY: coverage
+
+COVERAGE_RUNS := dv/coverage/runs.txt
+COVERAGE_JOBS ?= $$(nproc)
+
+# Run the listed entries on Verilator, then merge and check, failing if either fails
+coverage:
+	@rm -rf $(BUILD_DIR)/coverage/report
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --sim verilator --build $(BUILD_DIR)/coverage/runs \
+	  --list $(COVERAGE_RUNS) --jobs $(COVERAGE_JOBS) || status=1; \
+	$(PYTHON) scripts/coverage.py --runs $(BUILD_DIR)/coverage/runs --expect $(COVERAGE_RUNS) \
+	  --out $(BUILD_DIR)/coverage/report || status=1; \
+	exit $$status
