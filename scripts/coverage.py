@@ -183,10 +183,13 @@ def report(points, exclusions, out_dir):
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
 
-    print(f"{'file':32s} {'lines':>14s} {'branches':>14s}")
+    def cell(hit, total):
+        share = f"{percent(hit, total):5.1f}%" if total else "     -"
+        return f"{hit:5d}/{total:5d} {share}"
+
+    print(f"{'file':32s} {'lines':>18s} {'branches':>18s}")
     for name, lh, lt, bh, bt in rows:
-        print(f"{name:32s} {lh:5d}/{lt:5d} {percent(lh, lt):5.1f}% {bh:4d}/{bt:4d} "
-              f"{percent(bh, bt):5.1f}%")
+        print(f"{name:32s} {cell(lh, lt)} {cell(bh, bt)}")
     line_pct = percent(*totals["lines"])
     branch_pct = percent(*totals["branches"])
     print(f"coverage: lines {totals['lines'][0]}/{totals['lines'][1]} ({line_pct:.1f}%), "

@@ -396,7 +396,10 @@ module etq_cover
       c_duplicate_tone :
       cover property (@(posedge i_clk) disable iff (!i_rst_n) tone_hit);
     end
-    if (k != KIND_WINDOW) begin : g_drive_kind
+    // A queue issues nothing while its WAIT_BRANCH waits, and that command is delivered
+    // before its outcome returns, so a second WAIT_BRANCH for one word never meets a pending
+    // one and has no cover point.
+    if ((k != KIND_WINDOW) && (k != KIND_WAIT)) begin : g_drive_kind
       c_duplicate_drive :
       cover property (@(posedge i_clk) disable iff (!i_rst_n) drive_hit);
     end
@@ -464,25 +467,26 @@ module etq_cover
   c_read_after_reset :
   cover property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) && i_arvalid);
 
-  // START and STOP in every run state
+  // START and STOP in every run state. The register port takes a write every second cycle
+  // at most, so no CTRL write after a STOP reaches the timebase in the stop cycle.
   c_start_idle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_idle);
   c_start_running :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_running && !i_stop);
-  c_start_stop_cycle :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_stop);
   c_start_draining :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_stopping);
+  c_start_held_again :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_start_held);
   c_start_held_run :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_start_held) && i_running);
   c_stop_idle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_idle);
   c_stop_running :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_running && !i_stop);
-  c_stop_stop_cycle :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_stop);
   c_stop_draining :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_stopping);
+  c_stop_start_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_start_held);
   c_start_and_stop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     u_regs.ctrl_write && u_regs.write_data[0] && u_regs.write_data[1]);
