@@ -236,6 +236,7 @@ def main():
     parser.add_argument("--runs", required=True, help="folder holding one folder per run")
     parser.add_argument("--expect", help="file of run names whose coverage must be present")
     parser.add_argument("--out", required=True, help="folder for the merged data and lists")
+    parser.add_argument("--exclusions", default=str(EXCLUSIONS), help="exclusion file")
     args = parser.parse_args()
 
     runs = Path(args.runs)
@@ -265,7 +266,7 @@ def main():
         print(proc.stdout + proc.stderr)
         print("coverage: FAIL: merge failed")
         return 1
-    return report(read_points(merged), load_exclusions(EXCLUSIONS), out)
+    return report(read_points(merged), load_exclusions(Path(args.exclusions)), out)
 
 
 if __name__ == "__main__":
