@@ -1,0 +1,244 @@
+Test plan
+=========
+
+Etamine-QCS is verified by cocotb tests that drive every port of ``etq_top``
+and compare every result record, DAC word, outcome, counter and register read
+with the Python transaction model in ``dv/model``. The model is written from
+the interface specification and is the only source of expected values. The
+branch unit, pulse player, NCO, readout line and register file also have
+testbenches of their own under ``dv/unit``. Every test is an entry of a
+``tests*.toml`` manifest, and ``dv/run_tests.py`` runs the entries.
+
+You run the tests on the simulator with ``make test``, and the coverage runs
+on Verilator with ``make coverage``. Both read ``dv/known_failures.txt``, so a
+test listed there is reported as a known failure and does not fail the run.
+
+What is checked
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requirement
+     - Tests (manifest entries)
+   * - Every pulse and window starts on its programmed sample, with no error
+     - ``top_chain_*``, ``top_readout_*``, ``top_readout_groups_*``,
+       ``player_pulses``, ``readout_windows``
+   * - Exactly one result per opened window, in window order per tone
+     - Result scoreboard in every top-level test, ``top_control_stream_*``
+   * - Exactly one action per satisfied branch, and none otherwise
+     - Branch scoreboard in every top-level test, ``top_feedback_*``,
+       ``branch_large``, ``branch_small``
+   * - Window close to the first conditional DAC sample is 32 cycles
+     - ``top_feedback_latency_*``, ``top_chain_*``
+   * - Integral within 2^-14 of the full-scale integral
+     - ``top_readout_accuracy_*``, ``readout_integral``
+   * - NCO SFDR of at least 84 dBc
+     - ``nco_readout_advance``, ``nco_player_advance``, ``top_readout_sfdr_*``
+   * - Errors and counters of the error table
+     - ``top_control_errors_*``, ``top_control_regs_*``
+   * - STOP, START and the drain
+     - ``top_control_modes_*``, ``top_random_*``
+   * - Reset in mid-traffic and an access in the first cycle after reset
+     - ``top_control_reset_*``
+   * - Random programs with stops, ADC gaps, DAC stalls and backpressure
+     - ``top_random_*``, ``top_feedback_random_*``
+   * - Random initial state of every flop
+     - The ``*_rinit`` entries
+
+The corner cases named by the requirements are covered by
+``test_one_sample_window_on_sample_7``, ``test_two_tones_same_frequency``,
+``test_half_band_frequency``, ``test_full_scale_longest_window`` (all in
+``top_readout_*``) and ``stream_stall_at_decision`` (``top_feedback_corner_*``).
+
+Coverage
+--------
+
+``make coverage`` compiles each design once with Verilator, with line, branch
+and cover point coverage and the assertions on, and runs the entries listed in
+``dv/coverage/runs.txt`` on those models. ``scripts/coverage.py`` then merges
+the data of every run with ``verilator_coverage`` across both builds and the
+unit benches, and counts lines and branches of ``rtl/*.sv`` only.
+
+Verilator counts a line for each statement of a procedural block and a branch
+for each arm of an ``if``, ``case`` item and conditional operator. Continuous
+assignments and declarations are not counted, and neither are expressions or
+toggles. The points of every instance are kept apart in the data and then
+summed by source line, so a line counts as covered when any instance of its
+module ran it.
+
+The target is 90% of lines and 90% of branches, after the exclusions in
+``dv/coverage/exclusions.txt``. Each exclusion names a file, a source text
+that must still be found in it, and its reason. The target fails when either
+figure is below 90%, when a cover point below is missed, when an exclusion no
+longer matches its file, or when a listed run left no coverage data. The
+uncovered lines and branches are written to
+``build/coverage/report/uncovered.txt`` and the count of every cover point to
+``build/coverage/report/covers.txt``.
+
+CI runs ``make coverage`` after ``make mutants`` with about ten minutes for
+this step on eight cores. ``dv/coverage/runs.txt`` lists the entries that it
+runs: every top-level and unit entry except the random-start entries
+(``*_rinit``). Verilator counts the combinational branches that it evaluates
+on a random state before reset takes effect, so those runs would count
+branches that the design never takes. ``make test`` still runs them on the
+simulator. Set ``COVERAGE_JOBS`` to limit the parallel runs.
+
+Cover points
+------------
+
+The cover points are SVA ``cover property`` statements in
+``dv/coverage/etq_cover.sv``. That checker is bound into ``etq_top`` and
+watches the units' own signals, so it adds no logic to the design, and it is
+compiled only for the coverage runs. Verilator counts them with
+``--coverage-user``. A point inside a generate loop counts once for each index,
+for example ``g_window_offset[3].c_window_offset``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cover point
+     - Reached when
+   * - ``g_window_offset[o].c_window_offset``
+     - A window starts on offset ``o``, for each of the eight offsets
+   * - ``g_window_length[n].c_window_length``
+     - A window of 1, 7, 8, 9 or 65,536 samples starts (``n`` = 0 to 4)
+   * - ``c_window_truncated``, ``c_window_aborted``
+     - A window is truncated by the next start of its tone, and a window
+       closes ABORTED on a STOP
+   * - ``g_opcode[n].c_tone_push``, ``g_opcode[n].c_drive_push``
+     - PLAY, WINDOW, SET_FREQ, SET_PHASE, WAIT_BRANCH and an unassigned
+       opcode (``n`` = 0 to 5) are pushed into a tone queue and a drive queue
+   * - ``c_deliver_*``
+     - Each legal kind of command reaches its unit: window, tone frequency
+       and phase, play, drive frequency and phase, and wait
+   * - ``c_late_tone``, ``c_late_drive``, ``c_late_and_duplicate``
+     - A late instruction in each queue kind, and a late instruction that is
+       also a second command of its kind
+   * - ``c_illegal_opcode_tone``, ``c_illegal_opcode_drive``
+     - An unassigned opcode, or one of the other queue kind, is skipped
+   * - ``g_duplicate[k].*.c_duplicate_tone``, ``*.c_duplicate_drive``
+     - A second command of one kind for one word is dropped, for every kind
+       that each queue kind takes (a second WINDOW on one sample for a tone).
+       WAIT_BRANCH has no point, because a queue issues nothing while it
+       waits, so a second one never meets a pending one.
+   * - ``g_error[b].c_error_raised``, ``c_push_refused``
+     - Each of the nine sticky errors of the error table is raised, and a
+       push is refused because its queue is full
+   * - ``g_outcome[o].g_skip[s].c_outcome_skip``
+     - An outcome taken, not taken and timed out (``o`` = 0 to 2) returns to
+       a queue whose WAIT_BRANCH has a skip of 0, 1, 2, 3 or more, or one
+       that reaches past the instructions pushed so far (``s`` = 0 to 4)
+   * - ``g_entry[e].c_entry_wins``
+     - Table entry ``e`` wins an arm's evaluation, for all 64 entries
+   * - ``c_collision_arms``, ``c_collision_play``
+     - Two taken arms start one channel on one word, and a feedback start
+       meets a PLAY of the channel's own queue
+   * - ``g_fb_phase[p].c_feedback_phase``
+     - A feedback start reaches a player with no pulse running, with the
+       running pulse on bank 0, with the running pulse on bank 1 so that
+       word 0 takes the early read slot, on bank 1 with the new start
+       covering the rest of the word, in the last word of the running pulse,
+       and one word after another start (``p`` = 0 to 5)
+   * - ``c_stall_at_outcome``, ``c_stall_at_satisfy``
+     - The result stream is stalled in the cycle in which an arm is
+       satisfied, and in the hand-off cycle of an outcome
+   * - ``c_reset_*``
+     - Reset is asserted while running, while stopping, with a window open,
+       with an arm waiting, with a pulse playing, with a result offered on
+       the stream, and during a register write and a register read
+   * - ``c_write_after_reset``, ``c_read_after_reset``
+     - A register write and a register read are offered in the first cycle
+       after reset ends
+   * - ``c_start_*``, ``c_stop_*``, ``c_start_and_stop``
+     - START and STOP arrive while idle, running, draining and draining with
+       a START held, a held START is carried out, and one CTRL write sets
+       both. The stop cycle has no point, because the register port accepts
+       a write every second cycle at most and no CTRL write after a STOP can
+       reach the timebase in it.
+
+Points that wait for the windowing change
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Two groups of ``etq_cover.sv`` name signals that the design has only once
+several window starts per word and the pre-roll are built. They are written
+against the command contract of the microarchitecture guide (the window start
+bus ``etq_window_cmd_t`` with one ``start`` bit per sample) and the timebase's
+``o_preroll``. ``dv/run_tests.py`` compiles each group only when those
+signals are found in ``rtl/etq_top.sv`` and ``rtl/etq_timebase.sv``. With the
+window start bus, the window points above are taken from that bus, which the
+checker expects under the name ``window_cmd`` in ``etq_top`` as today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cover point
+     - Reached when
+   * - ``c_several_starts``
+     - A tone starts two or more windows in one word
+   * - ``c_eight_starts``
+     - A tone starts a window on every sample of one word
+   * - ``c_start_preroll``, ``c_stop_preroll``
+     - START and STOP arrive during the pre-roll
+
+Until then these points are reported as not measured, which fails
+``make coverage``.
+
+Results
+-------
+
+These figures were measured with ``make coverage COVERAGE_JOBS=2`` on the
+current design. All 57 runs passed on Verilator (222 test cases, and the two
+listed known failures of ``test_short_windows_in_one_word``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Result
+     - Target
+   * - Lines of ``rtl/*.sv``
+     - 1,077 of 1,077 (100.0%)
+     - 90%
+   * - Branches of ``rtl/*.sv``
+     - 353 of 357 (98.9%)
+     - 90%
+   * - Cover points
+     - 156 of 164 hit, 4 not measured
+     - All
+
+The target fails on the cover points. The uncovered branches and the missed
+points are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - What no test does
+   * - ``etq_regs_axi.sv``, the held AW and W halves (two branches)
+     - Offer a write address and its data in different cycles
+   * - ``etq_regs_env.sv``, an envelope write or read not accepted at once
+       (two branches)
+     - Access the envelope window while playback holds the bank
+   * - ``c_reset_playing``, ``c_reset_write``, ``c_reset_read``
+     - Assert reset while a pulse plays, or during a register write or read
+   * - ``c_start_held_again``
+     - Write START while a START is already held
+   * - ``g_duplicate[2].g_tone_kind.c_duplicate_tone``
+     - Give a tone queue two SET_FREQs for one word
+   * - ``g_entry[60].c_entry_wins``
+     - Let table entry 60 win
+   * - ``g_fb_phase[2].c_feedback_phase``
+     - Start a feedback pulse at the top level while the running pulse takes
+       bank 0 in the normal slot, so that word 0 uses the early read slot
+   * - ``g_outcome[2].g_skip[3].c_outcome_skip``
+     - Time out a WAIT_BRANCH whose skip is 3 or more
+   * - ``c_several_starts``, ``c_eight_starts``, ``c_start_preroll``,
+       ``c_stop_preroll``
+     - Not measured, because the design does not yet have the window start
+       bus and the pre-roll
