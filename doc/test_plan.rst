@@ -192,7 +192,7 @@ Results
 
 These figures were measured with ``make coverage COVERAGE_JOBS=2`` on the
 current design. All 57 runs passed on Verilator (222 test cases, and the two
-listed known failures of ``test_short_windows_in_one_word``).
+listed known failure ``test_short_windows_in_one_word`` in both builds).
 
 .. list-table::
    :header-rows: 1
