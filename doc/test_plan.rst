@@ -59,7 +59,8 @@ Coverage
 and cover point coverage and the assertions on, and runs the entries listed in
 ``dv/coverage/runs.txt`` on those models. ``scripts/coverage.py`` then merges
 the data of every run with ``verilator_coverage`` across both builds and the
-unit benches, and counts lines and branches of ``rtl/*.sv`` only.
+unit benches, and counts lines and branches of ``rtl/*.sv`` only. Runs that
+compile the same sources share one model.
 
 Verilator counts a line for each statement of a procedural block and a branch
 for each arm of an ``if``, ``case`` item and conditional operator. Continuous
@@ -79,11 +80,15 @@ uncovered lines and branches are written to
 
 CI runs ``make coverage`` after ``make mutants`` with about ten minutes for
 this step on eight cores. ``dv/coverage/runs.txt`` lists the entries that it
-runs: every top-level and unit entry except the random-start entries
-(``*_rinit``). Verilator counts the combinational branches that it evaluates
-on a random state before reset takes effect, so those runs would count
-branches that the design never takes. ``make test`` still runs them on the
-simulator. Set ``COVERAGE_JOBS`` to limit the parallel runs.
+runs: every top-level entry except the random-start entries (``*_rinit``),
+and the pulse player and two-tone readout bench entries, which reach the
+player's output saturation and the discriminator's shift limit that no
+top-level test reaches. Verilator counts the combinational branches that it
+evaluates on a random state before reset takes effect, so the random-start
+runs would count branches that the design never takes. The other unit
+entries add no line, branch or cover point and would need seven more models.
+``make test`` still runs every entry on the simulator. Set ``COVERAGE_JOBS``
+to limit the parallel runs.
 
 Cover points
 ------------
@@ -191,8 +196,11 @@ Results
 -------
 
 These figures were measured with ``make coverage COVERAGE_JOBS=2`` on the
-current design. All 57 runs passed on Verilator (222 test cases, and the two
-listed known failure ``test_short_windows_in_one_word`` in both builds).
+current design. All 50 runs passed on Verilator (165 test cases, and the
+listed known failure ``test_short_windows_in_one_word`` in both builds). The
+runs took 2,385 s in all on a shared machine, and the four models about
+7 minutes with two jobs, so eight cores should need about 9 minutes for the
+step. That time was not measured.
 
 .. list-table::
    :header-rows: 1
