@@ -198,9 +198,11 @@ Results
 These figures were measured with ``make coverage COVERAGE_JOBS=2`` on the
 current design. All 50 runs passed on Verilator (165 test cases, and the
 listed known failure ``test_short_windows_in_one_word`` in both builds). The
-runs took 2,385 s in all on a shared machine, and the four models about
-7 minutes with two jobs, so eight cores should need about 9 minutes for the
-step. That time was not measured.
+runs took 2,385 s in all on a shared machine. The two top-level models took
+217 s and 91 s to compile with two jobs, and the player and readout models
+112 s and 116 s with one. Eight cores should therefore need about 9 minutes
+for the step, about 4 for the models, which are built side by side, and 5 for
+the runs. That time was not measured.
 
 .. list-table::
    :header-rows: 1
