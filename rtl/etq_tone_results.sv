@@ -69,7 +69,7 @@ module etq_tone_results
   etq_result_t                          record_r;
 
   // Pick the word's last close by a tree of two-way choices, each taking the upper side when
-  // any of its closes is valid. A one-hot select over all eight missed the clock.
+  // any of its closes is valid
   always_comb begin
     for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
       close_valid[k] = i_close[k].valid;
