@@ -14,6 +14,8 @@ from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, 
 
 TONE_FREQ = rm.freq_word(0.0625)
 LAST_CHANNEL = BUILD.n_drive - 1
+# W reads 0 after the two cycles to the pre-roll and the pre-roll itself
+START_TO_WORD_0 = 2 + rm.LEAD
 
 
 def drive_queue(channel):
@@ -221,11 +223,11 @@ class FirstCycleAfterResetSequence(TopSequence):
             writes += push_instr(0, rm.window(8 * 310 + 3, 64))
             writes += push_instr(drive_queue(LAST_CHANNEL), rm.play(8 * 320 + 5, 1))
             accepted = await env.write_burst(writes)
-            env.log.info(f"program pushed by word {accepted[-1] - release_cycle - 3}")
+            env.log.info(f"program pushed by word {accepted[-1] - (release_cycle + 1 + START_TO_WORD_0)}")
             await env.until_word(340)
             prediction = await check_all(env, "first_cycle_after_reset")
             env.log.info(f"run W = 0 in cycle {prediction.runs[0].w0}")
-            assert prediction.runs[0].w0 == release_cycle + 3
+            assert prediction.runs[0].w0 == release_cycle + 1 + START_TO_WORD_0
 
         await env.run(steps(), max_cycles=20000)
 
