@@ -10,6 +10,9 @@ from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, 
 
 TONE_FREQ = rm.freq_word(0.0625)
 LAST_CHANNEL = BUILD.n_drive - 1
+# W reads 0 after the two cycles to the pre-roll and the pre-roll itself
+START_TO_WORD_0 = 2 + rm.LEAD
+STOP_TO_IDLE = 3 + rm.STOP_DRAIN
 
 
 def drive_queue(channel):
@@ -121,7 +124,7 @@ class StopWordRulesSequence(TopSequence):
                 writes += push_writes(tone, [0, 0, 0x66, 0])[:3]
             await write_many(env, writes)
             (start,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-            stop = start + 2 + stop_word - 2
+            stop = start + START_TO_WORD_0 + stop_word - 2
             await env.to_edge(stop - 5)
             accepted = await env.write_burst([(H.ETQ_QUEUE_PUSH(1, 3), 0), (H.ETQ_QUEUE_PUSH(3, 3), 0),
                                               (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
@@ -172,7 +175,7 @@ class StopThenStartSequence(TopSequence):
             writes += [w for k in range(6) for w in push_instr(drive_queue(channel), rm.play(8 * (20 + 15 * k), k % 4))]
             await write_many(env, writes)
             (start,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-            w0 = start + 2
+            w0 = start + START_TO_WORD_0
 
             # Write START while running and read TIME_LO
             await env.to_edge(w0 + 50)
@@ -186,27 +189,32 @@ class StopThenStartSequence(TopSequence):
             (held,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
             env.log.info(f"STOP accepted in cycle {stop}, START in cycle {held}")
             await env.raw_read(H.ETQ_STATUS)
-            writes = push_instr(0, rm.window(8 * 16 + 5, 40))
-            writes += push_instr(0, rm.window(8 * 30, 8))
-            writes += push_instr(drive_queue(channel), rm.set_phase(8 * 16, 0x40000000))
-            writes += push_instr(drive_queue(channel), rm.play(8 * 16, 1))
-            writes += push_instr(drive_queue(channel), rm.play(8 * 26 + 3, 2))
+            # Place the next run on its first words, so some instructions issue in the drain
+            writes = push_instr(0, rm.window(5, 40))
+            writes += push_instr(0, rm.window(8 * 14, 8))
+            writes += push_instr(drive_queue(channel), rm.set_phase(0, 0x40000000))
+            writes += push_instr(drive_queue(channel), rm.play(0, 1))
+            writes += push_instr(drive_queue(channel), rm.play(8 * 10 + 3, 2))
             accepted = await env.write_burst(writes)
             env.log.info(f"next program pushed in cycles {accepted[0]} to {accepted[-1]}")
             await env.raw_read(H.ETQ_STATUS)
             await env.to_edge(stop + 64)
             await env.raw_read(H.ETQ_STATUS)
-            for offset in (2, 7):
-                await env.to_edge(stop + 67 + offset - 1)
+
+            # Read TIME_LO in the pre-roll and early in the run
+            held_w0 = stop + STOP_TO_IDLE + rm.LEAD
+            for offset in (-8, 2, 7):
+                await env.to_edge(held_w0 + offset - 1)
                 await env.raw_read(H.ETQ_TIME_LO)
             await env.until_word(80)
             prediction = await check_all(env, "stop_then_start")
             first, second = prediction.runs[:2]
             env.log.info(f"runs: W = 0 in cycles {first.w0} and {second.w0}, second held {second.held}")
             issues = [i for q in (0, drive_queue(channel)) for i in prediction.queues[q].issues if i.run is second]
-            env.log.info(f"{sum(first.stopping(i.cycle) for i in issues)} of {len(issues)} instructions of the"
-                         f" next run issued in the drain")
-            assert held == stop + 4 and second.held and second.w0 == stop + 67
+            in_drain = sum(first.stopping(i.cycle) for i in issues)
+            env.log.info(f"{in_drain} of {len(issues)} instructions of the next run issued in the drain")
+            assert held == stop + 4 and second.held and second.w0 == held_w0
+            assert len(issues) == 5 and in_drain > 0
             assert not any(i.late for i in issues)
 
         await env.run(steps(), max_cycles=20000)
@@ -214,9 +222,10 @@ class StopThenStartSequence(TopSequence):
 
 @pyuvm.test()
 class stop_then_start(TopTest):
-    """START four cycles after STOP is held, with START_HELD, and W reads 0 at the end
-    of the drain. START while running is ignored. The next run's pushes, made in
-    the drain, issue there and match the model."""
+    """START four cycles after STOP is held, with START_HELD, its pre-roll begins at the
+    end of the drain, and W reads 0 sixteen cycles later. START while running is
+    ignored. The next run's pushes, made in the drain for words from 0 on, issue
+    in the drain or the pre-roll, are all on time and match the model."""
 
     sequence = StopThenStartSequence
 
@@ -240,7 +249,7 @@ class StopPushStartWithoutPollingSequence(TopSequence):
             writes += push_instr(queue, rm.play(8 * 100, 0))
             await write_many(env, writes)
             (start,) = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-            w0 = start + 2
+            w0 = start + START_TO_WORD_0
 
             # Stage a partial push, which STOP sets to zero
             await env.to_edge(w0 + 120)
@@ -260,8 +269,10 @@ class StopPushStartWithoutPollingSequence(TopSequence):
             second = prediction.runs[1]
             plays = [(s.sample, s.source) for s in prediction.players[(1, channel)].starts]
             env.log.info(f"next run plays {plays}")
+            # The zeroed staging makes a PLAY on sample 0, which is on time while draining
             assert accepted[1] == accepted[0] + 2
-            assert second.held and len(plays) == 5 and plays[0][0] == 8 * 16
+            assert second.held and len(plays) == 5 and plays[0][0] == 0
+            assert prediction.counters[rm.COUNT_LATE] == (0, 0)
 
         await env.run(steps(), max_cycles=20000)
 
