@@ -85,10 +85,11 @@ class LateInstructionsSequence(TopSequence):
             writes = pulse_setup(rng, [channel]) + disc_writes(0)
             writes += [(H.ETQ_IRQ_ENABLE, H.ETQ_ERR_LATE)]
             writes += push_instr(0, rm.set_freq(8 * 16, TONE_FREQ))
-            # Place the first instructions below word 16
-            writes += push_instr(queue, rm.set_freq(8 * 3 + 2, rm.freq_word(0.02)))
-            writes += push_instr(queue, rm.play(8 * 5 + 6, 1))
             await start_run(env, writes)
+
+            # Push for the first words after START, too late even in the pre-roll
+            await write_many(env, push_instr(queue, rm.set_freq(8 * 3 + 2, rm.freq_word(0.02))))
+            await write_many(env, push_instr(queue, rm.play(8 * 5 + 6, 1)))
             await env.until_word(60)
 
             # Push a PLAY, a WINDOW and a SET_PHASE a few words ahead
@@ -120,9 +121,10 @@ class LateInstructionsSequence(TopSequence):
 
 @pyuvm.test()
 class late_instructions(TopTest):
-    """Instructions pushed too close to their word take effect on W + 16 at their own
-    offset with LATE, and a late one that lands on a word already holding a command
-    of its kind is dropped with LATE and ILLEGAL."""
+    """Instructions pushed too close to their word, in the pre-roll or while running,
+    take effect on W + 16 at their own offset with LATE, and a late one that lands
+    on a word already holding a command of its kind is dropped with LATE and
+    ILLEGAL."""
 
     sequence = LateInstructionsSequence
 
@@ -191,10 +193,12 @@ class SecondCommandOfAKindSequence(TopSequence):
             writes += push_instr(queue, rm.set_freq(8 * 50 + 7, rm.freq_word(0.09)))
             writes += push_instr(queue, rm.set_phase(8 * 50 + 0, 0x60000000))
             writes += push_instr(queue, rm.play(8 * 51, 3))
+            # Start windows on two samples of word 30, then two on one sample of word 31
             writes += push_instr(0, rm.set_freq(8 * 30 + 3, TONE_FREQ))
             writes += push_instr(0, rm.window(8 * 30 + 3, 4))
-            writes += push_instr(0, rm.window(8 * 30 + 7, 4))
+            writes += push_instr(0, rm.window(8 * 30 + 7, 1))
             writes += push_instr(0, rm.window(8 * 31, 4))
+            writes += push_instr(0, rm.window(8 * 31, 6))
             writes += push_instr(0, rm.set_phase(8 * 40, 0x10000000))
             writes += push_instr(0, rm.set_phase(8 * 40 + 4, 0x30000000))
             writes += push_instr(0, rm.window(8 * 40 + 4, 30))
@@ -205,17 +209,21 @@ class SecondCommandOfAKindSequence(TopSequence):
             dropped = [i for q in (0, queue) for i in prediction.queues[q].issues if i.status == "dropped"]
             for issue in dropped:
                 env.log.info(f"dropped: {issue.instr.describe()} in queue {issue.queue}")
+            windows = [(r.seq, r.start, r.length) for r in prediction.records[0]]
+            env.log.info(f"windows of tone 0 (number, start, length): {windows}")
             assert len(dropped) == 5 and prediction.counters[rm.COUNT_ILLEGAL] == (5, 5)
-            assert len(prediction.records[0]) == 3
+            assert windows == [(0, 8 * 30 + 3, 4), (1, 8 * 30 + 7, 1), (2, 8 * 31, 4), (3, 8 * 40 + 4, 30)]
+            assert not any(r.truncated for r in prediction.records[0])
 
         await env.run(steps(), max_cycles=20000)
 
 
 @pyuvm.test()
 class second_command_of_a_kind(TopTest):
-    """One command of each kind per queue and word: a second PLAY, SET_FREQ, SET_PHASE
-    or WINDOW for a word is dropped with ILLEGAL, while commands of different
-    kinds on one sample all apply."""
+    """One PLAY, SET_FREQ and SET_PHASE per queue and word, and one WINDOW per sample:
+    a second one for its word (for a WINDOW, for its sample) is dropped with
+    ILLEGAL, a second WINDOW on another sample of the word opens its window, and
+    commands of different kinds on one sample all apply."""
 
     sequence = SecondCommandOfAKindSequence
 
