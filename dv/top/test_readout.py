@@ -550,36 +550,40 @@ class TwoStartsInOneWordSequence(TopSequence):
                 program.set_freq(8 * FIRST_WORD, random_frequency(rng))
             first.window(8 * word + 2, 4)
             first.window(8 * word + 6, 2)
+            first.window(8 * word + 6, 1)
             first.window(8 * (word + 10) + 1, 20)
             second.window(8 * word + 6, 2)
             second.window(8 * word + 2, 4)
+            second.window(8 * word + 2, 3)
             second.window(8 * (word + 10) + 1, 20)
-            kept = {0: [(8 * word + 2, 4), (8 * (word + 10) + 1, 20)],
-                    1: [(8 * word + 6, 2), (8 * (word + 10) + 1, 20)]}
+            kept = [(8 * word + 2, 4), (8 * word + 6, 2), (8 * (word + 10) + 1, 20)]
             program_discriminators(s, rng, adc, [first, second])
-            # Push in program order, so the queue issues the two starts of one word in that order
+            # Push in program order, so tone 1 issues its later start first and a repeated sample second
             for program in (first, second):
                 program.push(s, ordered=False)
             prediction = await run_and_verify(env, s, 120, "two_starts_in_one_word")
-            for tone, windows in kept.items():
+            for tone in (0, 1):
                 got = [(r.start, r.length) for r in prediction.records[tone]]
-                assert got == windows, f"tone {tone}: model windows {got}, expected {windows}"
-                assert [r.seq for r in prediction.records[tone]] == [0, 1]
+                assert got == kept, f"tone {tone}: model windows {got}, expected {kept}"
+                assert [r.seq for r in prediction.records[tone]] == [0, 1, 2]
                 assert all(r.observed is not None for r in prediction.records[tone])
             error, counts = await read_errors(env)
             env.log.info(f"ERROR {error:#05x}, ILLEGAL count {counts[rm.COUNT_ILLEGAL]}")
             assert error == 1 << rm.ERR_ILLEGAL, f"ERROR {error:#05x}, expected ILLEGAL alone"
             assert counts[rm.COUNT_ILLEGAL] == 2, f"ILLEGAL count {counts[rm.COUNT_ILLEGAL]}, expected 2"
             assert sum(counts) == 2
-            env.log.info("tone 0 kept the start at offset 2 and tone 1 the start at offset 6, the first issued")
+            env.log.info("both tones opened the starts at offsets 2 and 6, numbered in start order, and dropped"
+                         " the repeated sample")
 
         await env.run(steps(), max_cycles=20000)
 
 
 @pyuvm.test()
 class test_two_starts_in_one_word(TopTest):
-    """A second WINDOW for a word that already holds one is dropped with ILLEGAL:
-    one window, one result, and numbering goes on without it."""
+    """Window starts on two samples of one word both open, whichever is pushed first,
+    and are numbered in start order. A second WINDOW on a sample that already
+    starts one is dropped with ILLEGAL, gives no result, and numbering goes on
+    without it."""
 
     sequence = TwoStartsInOneWordSequence
 
@@ -621,9 +625,7 @@ class test_short_windows_in_one_word(TopTest):
     """Two 4-sample windows at samples 800 and 804 give two results.
 
     The requirements allow windows of any length to start on any sample and
-    follow each other back to back. The specification allows one window start
-    per tone and word, so this test fails against the current design: the
-    ports are first checked against the model, which follows the
-    specification, and then the records against the requirement."""
+    follow each other back to back. The ports are first checked against the
+    model, and then the records against the requirement."""
 
     sequence = ShortWindowsInOneWordSequence
