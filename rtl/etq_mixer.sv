@@ -4,6 +4,7 @@ module etq_mixer
   import etq_pkg::*;
 (
     input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
     input  logic                                              i_take,
     input  logic        [     CONV_WORD_W-1:0]                i_adc_word,
     input  logic signed [SAMPLES_PER_WORD-1:0][ SAMPLE_W-1:0] i_cos,
@@ -151,8 +152,12 @@ module etq_mixer
 
   // Oscillator samples stay within the amplitude
   for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_bound
-    assert property (@(posedge i_clk) !$isunknown(i_cos[k]) |-> i_cos[k] != MOST_NEGATIVE);
-    assert property (@(posedge i_clk) !$isunknown(i_sin[k]) |-> i_sin[k] != MOST_NEGATIVE);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        i_cos[k]
+    ) |-> i_cos[k] != MOST_NEGATIVE);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        i_sin[k]
+    ) |-> i_sin[k] != MOST_NEGATIVE);
   end
 
 `ifndef SYNTHESIS
@@ -175,8 +180,12 @@ module etq_mixer
     assign cos_expected = signed'(sample_r[2][k]) * signed'(cos_r[1][k]);
     assign sin_expected = -(signed'(sample_r[2][k]) * signed'(sin_r[1][k]));
 
-    assert property (@(posedge i_clk) !$isunknown(cos_expected) |-> o_i[k] == cos_expected);
-    assert property (@(posedge i_clk) !$isunknown(sin_expected) |-> o_q[k] == sin_expected);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        cos_expected
+    ) |-> o_i[k] == cos_expected);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        sin_expected
+    ) |-> o_q[k] == sin_expected);
   end
 `endif
 

@@ -67,6 +67,7 @@ module etq_readout_line
 
     etq_mixer u_mixer (
         .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
         .i_take    (adc_take),
         .i_adc_word(i_adc_tdata),
         .i_cos     (cosine),
