@@ -34,6 +34,7 @@ CONTROL = "control"
 DATAPATH = "datapath"
 TOP_TEST = "top_random_small"
 REGS_TEST = "top_control_regs_small"
+SEQ_TEST = "sequencer_small"
 
 
 @dataclass
@@ -49,20 +50,21 @@ class Unit:
 
 
 UNITS = {
-    "etq_timebase.sv": Unit("timebase", None, [(None, CONTROL, TOP_TEST)]),
-    "etq_sequencer.sv": Unit("sequencer", None, [(None, CONTROL, TOP_TEST)]),
-    "etq_seq_queue.sv": Unit("queue", "// Check the queue and buffer bounds", [(None, CONTROL, TOP_TEST)]),
+    "etq_timebase.sv": Unit("timebase", None, [(None, CONTROL, SEQ_TEST)]),
+    "etq_sequencer.sv": Unit("sequencer", None, [(None, CONTROL, SEQ_TEST)]),
+    "etq_seq_queue.sv": Unit("queue", "// Check the queue and buffer bounds", [(None, CONTROL, SEQ_TEST)]),
     "etq_branch.sv": Unit("branch", "// Results arrive a fixed time after their close word", [(None, CONTROL, "branch_small")]),
     "etq_regs.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
     "etq_regs_axi.sv": Unit("registers", "// Handshake rules", [(None, CONTROL, REGS_TEST)]),
     "etq_regs_counters.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
-    "etq_regs_env.sv": Unit("registers", "// Requests hold until the player takes them",
-                            [(None, CONTROL, REGS_TEST)]),
-    "etq_result_stream.sv": Unit("result stream", "// Stream rules", [(None, CONTROL, TOP_TEST)]),
-    "etq_boxcar.sv": Unit("boxcar", "// Count windows opened and results given, for the checks alone", [
-        (None, CONTROL, "readout_windows"),
-        ("// Carry the decisions to the products", DATAPATH, "readout_windows"),
+    "etq_regs_env.sv": Unit("registers", "// Checks", [(None, CONTROL, REGS_TEST)]),
+    "etq_result_stream.sv": Unit("result stream", "// Stream rules", [(None, CONTROL, "readout_stream_small")]),
+    "etq_boxcar.sv": Unit("boxcar", "// Terms of the checks", [
+        (None, CONTROL, "boxcar_random"),
+        ("// Carry the decision to the products", DATAPATH, "boxcar_random"),
     ]),
+    "etq_close_buffer.sv": Unit("close buffer", None, [(None, CONTROL, "readout_results")]),
+    "etq_tone_results.sv": Unit("result paths", None, [(None, CONTROL, "readout_results")]),
     "etq_pulse_player.sv": Unit("player", "// Checks", [
         (None, CONTROL, "player_random"),
         ("// Hold an early word 0 while its bank serves the running pulse", DATAPATH, "player_random"),
@@ -74,7 +76,7 @@ UNITS = {
     "etq_discriminator.sv": Unit("discriminator", None, [(None, DATAPATH, "readout_discriminator")]),
     "etq_readout_line.sv": Unit("readout line", None, [(None, DATAPATH, "readout_windows")]),
     "etq_ram_1rw.sv": Unit("ram", None, [(None, DATAPATH, "player_random")]),
-    "etq_ram_1r1w.sv": Unit("ram", None, [(None, DATAPATH, TOP_TEST)]),
+    "etq_ram_1r1w.sv": Unit("ram", None, [(None, DATAPATH, SEQ_TEST)]),
 }
 
 # Fault operators, in the order they are tried on a drawn line
