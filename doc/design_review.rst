@@ -34,12 +34,11 @@ or "no test yet". Test names are module and test case under ``dv/``.
    * - Back-to-back windows shorter than eight samples need several window
        starts in one word (4-sample windows at samples 800 and 804).
      - Serious
-     - Not fixed. At most one window start per tone and word, and the second
-       start is dropped with ILLEGAL. Listed as a known issue, because the
-       requirements allow such windows.
-     - ``test_readout.test_two_starts_in_one_word`` (the rule) and
-       ``test_readout.test_short_windows_in_one_word`` (the requirement, a
-       known failure)
+     - First kept as a limit of one window start per tone and word. Fixed
+       later by the change to several window starts per word (see the row on
+       samples 800 and 804 below).
+     - ``test_readout.test_two_starts_in_one_word`` and
+       ``test_readout.test_short_windows_in_one_word``
    * - A taken WAIT_BRANCH whose skip passes the head buffer left the
        instruction after the skip in RAM, so the next PLAY at the resume
        distance went late.
@@ -161,13 +160,18 @@ or "no test yet". Test names are module and test case under ``dv/``.
    * - An envelope access can wait for hundreds of cycles while pulses start on
        every word, and the register port waits behind it.
      - Minor
-     - Not fixed. Listed as a known issue.
-     - ``test_player.test_envelope_access_every_word`` (unit, prints the wait)
+     - An envelope commit or read waits at most 32 cycles for its bank and is
+       otherwise refused with SLVERR and no effect, so no register access
+       waits behind playback for longer than the bound the specification
+       states.
+     - ``test_envelope_access`` (``stop_behind_envelope_commit``,
+       ``envelope_access_dense``) and
+       ``test_player.test_envelope_access_every_word`` (unit)
    * - Samples 0 to 127 of a run cannot carry an instruction, because commands
        need 16 words of notice.
      - Minor
-     - Not fixed. Listed as a known issue.
-     - No test yet
+     - Fixed by the pre-roll after START (see the last rows).
+     - ``test_preroll.test_commands_on_word_zero``
    * - The NCO is specified only to within 2 LSB, so a state near a threshold,
        and the branch that depends on it, cannot be predicted.
      - Minor
