@@ -317,3 +317,40 @@ class run_status_errors_and_counters(TopTest):
     with write-one-to-clear, IRQ_ENABLE and o_irq, and counters cleared by writes."""
 
     sequence = RunStatusErrorsAndCountersSequence
+
+
+class StopTwiceSequence(TopSequence):
+    async def body(self):
+        env = self.bench()
+        await env.start()
+        drive = H.ETQ_QUEUE_OF_DRIVE(0)
+
+        async def steps():
+            await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(40)
+
+            # Write STOP twice at the full write rate, so the second lands in the stop cycle
+            accepted = await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_STOP), (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+            env.log.info(f"STOP writes accepted in cycles {accepted}")
+            assert accepted[1] - accepted[0] == 2, f"STOP writes accepted in cycles {accepted}"
+
+            # Stage three push words in the drain and commit them after a read of STATUS
+            words = instr_words(8 * 20, rm.OP_PLAY)
+            await write_many(env, [(H.ETQ_QUEUE_PUSH(drive, k), words[k]) for k in range(3)])
+            await read_many(env, [H.ETQ_STATUS])
+            await env.cycles(80)
+            await write_many(env, [(H.ETQ_QUEUE_PUSH(drive, 3), words[3])])
+            await read_many(env, [H.ETQ_STATUS, H.ETQ_QUEUE_LEVEL(drive)])
+            prediction = await check_all(env, "stop_twice_in_a_row")
+            assert len(prediction.runs) == 1
+            env.log.info(f"stop word {prediction.runs[0].stop_word}, staged push kept")
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class stop_twice_in_a_row(TopTest):
+    """A second STOP accepted in the stop cycle is ignored like any STOP while stopping,
+    so the drain keeps its length and a push staged after it is kept."""
+
+    sequence = StopTwiceSequence
