@@ -13,14 +13,15 @@ module etq_fv_regs_axi
     input logic                  i_s_axil_arvalid,
     input logic                  i_s_axil_rready,
     // Free register bank answers
-    input logic                  i_write_block,
     input logic                  i_write_error,
     input logic                  i_write_defer,
     input logic                  i_write_done,
+    input logic                  i_write_refused,
     input logic [AXI_DATA_W-1:0] i_read_data,
     input logic                  i_read_error,
     input logic                  i_read_defer,
-    input logic                  i_read_done
+    input logic                  i_read_done,
+    input logic                  i_read_refused
 );
 
   logic                  awready;
@@ -36,7 +37,6 @@ module etq_fv_regs_axi
   logic [AXI_DATA_W-1:0] write_data;
   logic                  read;
   logic                  read_select;
-  logic                  read_wait;
 
   // Start in reset
   logic                  started_r = 1'b0;
@@ -68,17 +68,17 @@ module etq_fv_regs_axi
       .o_write         (write),
       .o_write_addr    (write_addr),
       .o_write_data    (write_data),
-      .i_write_block   (i_write_block),
       .i_write_error   (i_write_error),
       .i_write_defer   (i_write_defer),
       .i_write_done    (i_write_done),
+      .i_write_refused (i_write_refused),
       .o_read          (read),
       .o_read_select   (read_select),
-      .o_read_wait     (read_wait),
       .i_read_data     (i_read_data),
       .i_read_error    (i_read_error),
       .i_read_defer    (i_read_defer),
-      .i_read_done     (i_read_done)
+      .i_read_done     (i_read_done),
+      .i_read_refused  (i_read_refused)
   );
 
   etq_axil_rules u_rules (
@@ -119,8 +119,39 @@ module etq_fv_regs_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !write || write_data == ((wready && i_s_axil_wvalid) ? i_s_axil_wdata : data_seen_r));
 
-  // Bank answers a read in the select cycle or later, never both
-  a_read_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_select && read_wait));
+  // Responses carry the bank's error or refusal
+  logic write_owed_r;
+  logic read_owed_r;
+  logic write_answer_r;
+  logic read_answer_r;
+  logic write_bad_r;
+  logic read_bad_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_owed_r   <= 1'b0;
+      read_owed_r    <= 1'b0;
+      write_answer_r <= 1'b0;
+      read_answer_r  <= 1'b0;
+      write_bad_r    <= 1'b0;
+      read_bad_r     <= 1'b0;
+    end else begin
+      write_answer_r <= (write && !i_write_defer) || (write_owed_r && i_write_done);
+      write_bad_r    <= write ? i_write_error : i_write_refused;
+      if (write) write_owed_r <= i_write_defer;
+      else if (i_write_done) write_owed_r <= 1'b0;
+      read_answer_r <= (read_select && !i_read_defer) || (read_owed_r && i_read_done);
+      read_bad_r    <= read_select ? i_read_error : i_read_refused;
+      if (read_select) read_owed_r <= i_read_defer;
+      else if (i_read_done) read_owed_r <= 1'b0;
+    end
+  end
+
+  a_write_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !write_answer_r || (bvalid && bresp == (write_bad_r ? 2'b10 : 2'b00)));
+  a_read_resp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !read_answer_r || (rvalid && rresp == (read_bad_r ? 2'b10 : 2'b00)));
 
 endmodule
