@@ -14,6 +14,7 @@ module etq_fv_timebase
   logic [WORD_COUNT_W-1:0] word;
   logic                    running;
   logic                    run_start;
+  logic                    preroll;
   logic                    run_stop;
   logic                    stopping;
   logic                    idle;
@@ -36,6 +37,7 @@ module etq_fv_timebase
       .o_word      (word),
       .o_running   (running),
       .o_start     (run_start),
+      .o_preroll   (preroll),
       .o_stop      (run_stop),
       .o_stopping  (stopping),
       .o_idle      (idle),
@@ -52,6 +54,7 @@ module etq_fv_timebase
       .i_word      (word),
       .i_running   (running),
       .i_run_start (run_start),
+      .i_preroll   (preroll),
       .i_run_stop  (run_stop),
       .i_stopping  (stopping),
       .i_idle      (idle),

@@ -13,6 +13,7 @@ module etq_run_rules
     input logic [WORD_COUNT_W-1:0] i_word,
     input logic                    i_running,
     input logic                    i_run_start,
+    input logic                    i_preroll,
     input logic                    i_run_stop,
     input logic                    i_stopping,
     input logic                    i_idle,
@@ -21,6 +22,7 @@ module etq_run_rules
 
   localparam int DRAIN_W = $clog2(STOP_DRAIN + 1);
   localparam logic [WORD_COUNT_W-1:0] FIRST_WORD = -WORD_COUNT_W'(LEAD);
+  localparam int PREROLL_W = $clog2(LEAD + 1);
 
   typedef enum logic [1:0] {
     MODEL_IDLE,
@@ -35,6 +37,7 @@ module etq_run_rules
   logic                      begin_r;
   logic                      counting_r;
   logic   [WORD_COUNT_W-1:0] word_r;
+  logic   [   PREROLL_W-1:0] preroll_r;
 
   // Step the reference timebase
   always_ff @(posedge i_clk) begin
@@ -45,14 +48,17 @@ module etq_run_rules
       held_r     <= 1'b0;
       begin_r    <= 1'b0;
       counting_r <= 1'b0;
+      preroll_r  <= '0;
     end else begin
       begin_r    <= 1'b0;
       counting_r <= state_r != MODEL_IDLE;
+      if (preroll_r != '0) preroll_r <= preroll_r - 1'b1;
       unique case (state_r)
         MODEL_IDLE: begin
           if (i_start) begin
-            state_r <= MODEL_RUN;
-            begin_r <= 1'b1;
+            state_r   <= MODEL_RUN;
+            begin_r   <= 1'b1;
+            preroll_r <= PREROLL_W'(LEAD);
           end
         end
         MODEL_RUN: begin
@@ -67,8 +73,9 @@ module etq_run_rules
           if (drain_r == DRAIN_W'(STOP_DRAIN)) begin
             held_r <= 1'b0;
             if (held_r || i_start) begin
-              state_r <= MODEL_RUN;
-              begin_r <= 1'b1;
+              state_r   <= MODEL_RUN;
+              begin_r   <= 1'b1;
+              preroll_r <= PREROLL_W'(LEAD);
             end else begin
               state_r <= MODEL_IDLE;
             end
@@ -106,6 +113,11 @@ module etq_run_rules
   if (CHECK_PREROLL) begin : g_preroll
     a_first_word :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !begin_r || i_word == FIRST_WORD);
+
+    // The first LEAD running cycles are the pre-roll, cut short by the stop cycle
+    a_preroll :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_preroll == ((state_r == MODEL_RUN || state_r == MODEL_STOP) && preroll_r != '0));
   end
 
   // Reach the end of a drain, with and without a held START
