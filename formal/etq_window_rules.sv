@@ -8,16 +8,22 @@ module etq_window_rules
 ) (
     input logic                                   i_clk,
     input logic                                   i_rst_n,
+    // Words are compared as tags, so the upper bits go unread
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic            [    WORD_COUNT_W-1:0] i_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                   i_running,
+    input logic                                   i_start,
     input logic                                   i_stop,
     // Window starts as delivered, CMD_LEAD cycles ahead of their word
-    input logic                                   i_cmd_valid,
     input etq_window_cmd_t                        i_cmd,
-    // Closes of word W in cycle W + CLOSE_LATENCY, one bit per close sample
-    input logic            [SAMPLES_PER_WORD-1:0] i_close,
-    input logic            [SAMPLES_PER_WORD-1:0] i_truncated,
-    input logic            [SAMPLES_PER_WORD-1:0] i_aborted
+    // Closes of word W in cycle W + CLOSE_LATENCY, one entry per close sample. Only the
+    // control fields are checked, so I and Q go unread.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input etq_result_t     [SAMPLES_PER_WORD-1:0] i_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Truncated closes of word W in cycle W + 1
+    input logic            [SAMPLES_PER_WORD-1:0] i_overlap
 );
 
   localparam int AGES = CMD_LEAD;
@@ -31,9 +37,23 @@ module etq_window_rules
     logic [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] len_m1;
   } starts_t;
 
-  tag_t word_tag;
+  tag_t  word_tag;
+  logic  cmd_valid;
+  mask_t closed;
+  mask_t closed_truncated;
+  mask_t closed_aborted;
 
-  assign word_tag = i_word[TAG_W-1:0];
+  assign word_tag  = i_word[TAG_W-1:0];
+  assign cmd_valid = i_cmd.start != '0;
+
+  // Read the close vector as masks
+  always_comb begin
+    for (int k = 0; k < SAMPLES_PER_WORD; k++) begin
+      closed[k]           = i_result[k].valid;
+      closed_truncated[k] = i_result[k].valid && i_result[k].truncated;
+      closed_aborted[k]   = i_result[k].valid && i_result[k].aborted;
+    end
+  end
 
   // Carry the starts to their word, one age a cycle
   starts_t [AGES-1:0] age_r;
@@ -41,7 +61,7 @@ module etq_window_rules
 
   always_comb begin
     incoming = '0;
-    if (i_cmd_valid) begin
+    if (cmd_valid) begin
       incoming.start  = i_cmd.start;
       incoming.len_m1 = i_cmd.len_m1;
     end
@@ -66,6 +86,7 @@ module etq_window_rules
   mask_t                close_model;
   mask_t                truncated_model;
   mask_t                aborted_model;
+  mask_t                cut;
 
   assign now        = age_r[CMD_LEAD-1];
   assign next_first = age_r[CMD_LEAD-2].start[0];
@@ -76,20 +97,20 @@ module etq_window_rules
     close_model     = '0;
     truncated_model = '0;
     aborted_model   = '0;
+    cut             = '0;
     if (i_running) begin
       for (int o = 0; o < SAMPLES_PER_WORD; o++) begin
-        logic cut;
         if (now.start[o]) begin
           open_nxt = 1'b1;
           left_nxt = SPAN_W'(now.len_m1[o]);
         end
-        if (o == SAMPLES_PER_WORD - 1) cut = next_first && !i_stop;
-        else cut = now.start[o+1];
+        if (o == SAMPLES_PER_WORD - 1) cut[o] = next_first && !i_stop;
+        else cut[o] = now.start[o+1];
         if (open_nxt) begin
           if (left_nxt == '0) begin
             close_model[o] = 1'b1;
             open_nxt       = 1'b0;
-          end else if (cut) begin
+          end else if (cut[o]) begin
             close_model[o]     = 1'b1;
             truncated_model[o] = 1'b1;
             open_nxt           = 1'b0;
@@ -163,7 +184,7 @@ module etq_window_rules
         paired_open_nxt = 1'b1;
       end
       // A close without an open
-      if (i_close[o]) begin
+      if (closed[o]) begin
         if (!paired_open_nxt) pair_error = 1'b1;
         paired_open_nxt = 1'b0;
       end
@@ -175,11 +196,15 @@ module etq_window_rules
     else paired_open_r <= paired_open_nxt;
   end
 
-`ifdef FORMAL
   // One command per word, CMD_LEAD ahead, while running and not in the stop cycle
+`ifdef FORMAL
   m_cmd :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_cmd_valid || (i_running && !i_stop && i_cmd.word == word_tag + tag_t'(CMD_LEAD)));
+      !cmd_valid || (i_running && !i_stop && i_cmd.word == word_tag + tag_t'(CMD_LEAD)));
+`else
+  a_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !cmd_valid || (i_running && !i_stop && i_cmd.word == word_tag + tag_t'(CMD_LEAD)));
 `endif
 
   // Every open is closed before the next, and nothing closes unopened
@@ -188,17 +213,43 @@ module etq_window_rules
 
   // Closes, and so results, fall exactly on the samples of the reference, none lost
   a_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close == close_r[CLOSE_LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed == close_r[CLOSE_LATENCY-1]);
   a_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_truncated == truncated_r[CLOSE_LATENCY-1] && i_aborted == aborted_r[CLOSE_LATENCY-1]);
+      closed_truncated == truncated_r[CLOSE_LATENCY-1] && closed_aborted == aborted_r[CLOSE_LATENCY-1]);
+
+  a_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_overlap == truncated_r[0]);
+
+  // Closes carry their word and offset, and sequence numbers in window order from START
+  logic [SEQ_W-1:0] seq_r;
+  logic [SEQ_W-1:0] seq_below[SAMPLES_PER_WORD];
+
+  always_comb begin
+    seq_below[0] = seq_r;
+    for (int k = 1; k < SAMPLES_PER_WORD; k++) seq_below[k] = seq_below[k-1] + SEQ_W'(closed[k-1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) seq_r <= '0;
+    else seq_r <= seq_r + SEQ_W'($countones(closed));
+  end
+
+  for (genvar k = 0; k < SAMPLES_PER_WORD; k++) begin : g_sample
+    a_close_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !closed[k] || (i_result[k].word == word_tag - tag_t'(CLOSE_LATENCY) &&
+        i_result[k].offset == OFFSET_W'(k) && !i_result[k].state && !i_result[k].leak));
+    a_sequence :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !closed[k] || i_result[k].seq == seq_below[k]);
+  end
 
   c_truncated :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_truncated != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) closed_truncated != '0);
   c_aborted :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_aborted != '0);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) closed_aborted != '0);
   c_two_closes :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_close[0] && i_close[SAMPLES_PER_WORD-1]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) closed[0] && closed[SAMPLES_PER_WORD-1]);
 
 endmodule
