@@ -6,19 +6,19 @@ module etq_arm_rules
     parameter int N_TONES = 2,
     parameter int N_DRIVE = 2
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic          [ WORD_COUNT_W-1:0]      i_word,
-    input logic                                   i_running,
-    input logic                                   i_start,
-    input logic                                   i_stop,
-    input etq_result_t   [      N_TONES-1:0][1:0] i_result,
-    input etq_wait_cmd_t [      N_DRIVE-1:0]      i_wait_cmd,
-    input etq_entry_t    [TABLE_ENTRIES-1:0]      i_table,
-    input etq_outcome_t  [      N_DRIVE-1:0]      i_outcome,
-    input etq_start_t    [      N_DRIVE-1:0]      i_fb_start,
-    input logic          [      N_DRIVE-1:0]      i_timeout,
-    input logic          [      N_DRIVE-1:0]      i_collision
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic          [ WORD_COUNT_W-1:0] i_word,
+    input logic                              i_running,
+    input logic                              i_start,
+    input logic                              i_stop,
+    input etq_result_t   [      N_TONES-1:0] i_result,
+    input etq_wait_cmd_t [      N_DRIVE-1:0] i_wait_cmd,
+    input etq_entry_t    [TABLE_ENTRIES-1:0] i_table,
+    input etq_outcome_t  [      N_DRIVE-1:0] i_outcome,
+    input etq_start_t    [      N_DRIVE-1:0] i_fb_start,
+    input logic          [      N_DRIVE-1:0] i_timeout,
+    input logic          [      N_DRIVE-1:0] i_collision
 );
 
   typedef logic [TAG_W-1:0] tag_t;
@@ -33,20 +33,15 @@ module etq_arm_rules
   // Result vector after the results of this cycle
   logic [RV_W-1:0] rv_r;
   logic [RV_W-1:0] rv_now;
-  logic [N_TONES-1:0][1:0] hit;
+  logic [N_TONES-1:0] hit;
 
   always_comb begin
     rv_now = rv_r;
     for (int t = 0; t < N_TONES; t++) begin
-      for (int l = 0; l < LANES; l++) begin
-        hit[t][l] = i_result[t][l].valid && !i_result[t][l].aborted;
-      end
-      for (int l = 0; l < LANES; l++) begin
-        // The lane with the higher offset is the later window and is applied last
-        if (hit[t][l] && !(hit[t][1-l] && i_result[t][1-l].offset > i_result[t][l].offset)) begin
-          rv_now[t]           = i_result[t][l].state;
-          rv_now[MAX_TONES+t] = i_result[t][l].leak;
-        end
+      hit[t] = i_result[t].valid && !i_result[t].aborted;
+      if (hit[t]) begin
+        rv_now[t]           = i_result[t].state;
+        rv_now[MAX_TONES+t] = i_result[t].leak;
       end
     end
   end
@@ -94,13 +89,8 @@ module etq_arm_rules
 
       // A tone counts on a result whose close sample is the arm's sample or later
       for (int t = 0; t < N_TONES; t++) begin
-        counts[d][t] = 1'b0;
-        for (int l = 0; l < LANES; l++) begin
-          if (hit[t][l] && !since[TAG_W-1] &&
-              (since != '0 || i_result[t][l].offset >= arm_offset_r[d])) begin
-            counts[d][t] = 1'b1;
-          end
-        end
+        counts[d][t] = hit[t] && !since[TAG_W-1] &&
+            (since != '0 || i_result[t].offset >= arm_offset_r[d]);
       end
 
       // The arm is looked at once the results of its own word arrive

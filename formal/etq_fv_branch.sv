@@ -6,20 +6,21 @@ module etq_fv_branch
     parameter int N_TONES = 2,
     parameter int N_DRIVE = 2
 ) (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic                                   i_start,
-    input logic                                   i_stop,
+    input logic                              i_clk,
+    input logic                              i_rst_n,
+    input logic                              i_start,
+    input logic                              i_stop,
     // Free results, the cut of the readout datapath
-    input etq_result_t   [      N_TONES-1:0][1:0] i_result,
-    input etq_wait_cmd_t [      N_DRIVE-1:0]      i_wait_cmd,
+    input etq_result_t   [      N_TONES-1:0] i_result,
+    input etq_wait_cmd_t [      N_DRIVE-1:0] i_wait_cmd,
     // Symbolic table, held for the whole trace
-    input etq_entry_t    [TABLE_ENTRIES-1:0]      i_table
+    input etq_entry_t    [TABLE_ENTRIES-1:0] i_table
 );
 
   logic         [WORD_COUNT_W-1:0] word;
   logic                            running;
   logic                            run_start;
+  logic                            preroll;
   logic                            run_stop;
   logic                            stopping;
   logic                            idle;
@@ -46,6 +47,7 @@ module etq_fv_branch
       .o_word      (word),
       .o_running   (running),
       .o_start     (run_start),
+      .o_preroll   (preroll),
       .o_stop      (run_stop),
       .o_stopping  (stopping),
       .o_idle      (idle),
@@ -102,21 +104,20 @@ module etq_fv_branch
     for (int e = ENTRIES_LIVE; e < TABLE_ENTRIES; e++) assume (!i_table[e].enable);
   end
 
-  // Results arrive RESULT_LATENCY after their close word, while running or draining,
-  // the two lanes of a tone on different offsets
-  for (genvar t = 0; t < N_TONES; t++) begin : g_result
-    for (genvar l = 0; l < LANES; l++) begin : g_lane
-      always_comb begin
-        if (i_result[t][l].valid) begin
-          assume ((running && !run_start) || stopping);
-          assume (i_result[t][l].word == word[TAG_W-1:0] - TAG_W'(RESULT_LATENCY));
-        end
-      end
-    end
+  // Results arrive RESULT_LATENCY after their close word, which was a running word after
+  // the pre-roll
+  logic [RESULT_LATENCY-1:0] counted_r;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) counted_r <= '0;
+    else counted_r <= {counted_r[RESULT_LATENCY-2:0], running && !preroll};
+  end
+
+  for (genvar t = 0; t < N_TONES; t++) begin : g_result
     always_comb begin
-      if (i_result[t][0].valid && i_result[t][1].valid) begin
-        assume (i_result[t][0].offset != i_result[t][1].offset);
+      if (i_result[t].valid) begin
+        assume (counted_r[RESULT_LATENCY-1]);
+        assume (i_result[t].word == word[TAG_W-1:0] - TAG_W'(RESULT_LATENCY));
       end
     end
   end
