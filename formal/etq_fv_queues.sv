@@ -18,27 +18,28 @@ module etq_fv_queues
   localparam int TONE = 0;
   localparam int DRIVE = 1;
 
-  logic          [WORD_COUNT_W-1:0]                    word;
-  logic                                                running;
-  logic                                                run_start;
-  logic                                                run_stop;
-  logic                                                stopping;
-  logic                                                idle;
-  logic                                                start_held;
-  logic          [    N_QUEUES-1:0]                    full;
-  logic          [    N_QUEUES-1:0][QUEUE_LEVEL_W-1:0] level;
-  etq_cmd_t                                            window_cmd;
-  etq_cmd_t                                            tone_freq_cmd;
-  etq_cmd_t                                            tone_phase_cmd;
-  etq_cmd_t                                            play_cmd;
-  etq_cmd_t                                            drive_freq_cmd;
-  etq_cmd_t                                            drive_phase_cmd;
-  etq_wait_cmd_t                                       wait_cmd;
-  logic          [    N_QUEUES-1:0]                    late;
-  logic          [    N_QUEUES-1:0]                    illegal;
+  logic            [WORD_COUNT_W-1:0]                    word;
+  logic                                                  running;
+  logic                                                  run_start;
+  logic                                                  preroll;
+  logic                                                  run_stop;
+  logic                                                  stopping;
+  logic                                                  idle;
+  logic                                                  start_held;
+  logic            [    N_QUEUES-1:0]                    full;
+  logic            [    N_QUEUES-1:0][QUEUE_LEVEL_W-1:0] level;
+  etq_window_cmd_t                                       window_cmd;
+  etq_cmd_t                                              tone_freq_cmd;
+  etq_cmd_t                                              tone_phase_cmd;
+  etq_cmd_t                                              play_cmd;
+  etq_cmd_t                                              drive_freq_cmd;
+  etq_cmd_t                                              drive_phase_cmd;
+  etq_wait_cmd_t                                         wait_cmd;
+  logic            [    N_QUEUES-1:0]                    late;
+  logic            [    N_QUEUES-1:0]                    illegal;
 
   // Start in reset
-  logic                                                started_r = 1'b0;
+  logic                                                  started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
@@ -54,6 +55,7 @@ module etq_fv_queues
       .o_word      (word),
       .o_running   (running),
       .o_start     (run_start),
+      .o_preroll   (preroll),
       .o_stop      (run_stop),
       .o_stopping  (stopping),
       .o_idle      (idle),
@@ -87,14 +89,21 @@ module etq_fv_queues
   );
 
   // Pushes as the register file gives them: never back to back, never in the stop
-  // cycle, never to a full queue, legal opcodes only, and words rising within each queue
+  // cycle, never to a full queue, legal opcodes only, and words rising within each queue.
+  // Only window starts share a word, on rising samples.
   logic [    N_QUEUES-1:0]                   push;
   logic                                      push_r;
   logic [    N_QUEUES-1:0]                   pushed_any_r;
   logic [    N_QUEUES-1:0][WORD_COUNT_W-1:0] last_word_r;
+  logic [    N_QUEUES-1:0][    OFFSET_W-1:0] last_offset_r;
+  logic [    N_QUEUES-1:0]                   last_window_r;
   logic [WORD_COUNT_W-1:0]                   push_word;
+  logic [    OFFSET_W-1:0]                   push_offset;
+  logic                                      push_window;
 
-  assign push_word = i_push_instr.sample[SAMPLE_COUNT_W-1:OFFSET_W];
+  assign push_word   = i_push_instr.sample[SAMPLE_COUNT_W-1:OFFSET_W];
+  assign push_offset = i_push_instr.sample[OFFSET_W-1:0];
+  assign push_window = i_push_instr.opcode == OP_WINDOW;
 
   always_comb begin
     for (int q = 0; q < N_QUEUES; q++) push[q] = i_push_valid && i_push_queue == QUEUE_IDX_W'(q);
@@ -108,8 +117,10 @@ module etq_fv_queues
       push_r <= i_push_valid;
       for (int q = 0; q < N_QUEUES; q++) begin
         if (push[q]) begin
-          pushed_any_r[q] <= 1'b1;
-          last_word_r[q]  <= push_word;
+          pushed_any_r[q]  <= 1'b1;
+          last_word_r[q]   <= push_word;
+          last_offset_r[q] <= push_offset;
+          last_window_r[q] <= push_window;
         end
       end
     end
@@ -119,7 +130,9 @@ module etq_fv_queues
     if (i_push_valid) begin
       assume (!push_r && !run_stop && i_push_queue < QUEUE_IDX_W'(N_QUEUES));
       assume (!full[i_push_queue]);
-      assume (!pushed_any_r[i_push_queue] || push_word > last_word_r[i_push_queue]);
+      assume (!pushed_any_r[i_push_queue] || push_word > last_word_r[i_push_queue] ||
+              (push_word == last_word_r[i_push_queue] && push_window &&
+               last_window_r[i_push_queue] && push_offset > last_offset_r[i_push_queue]));
       // Keep words below 2^40, far from the 61-bit wrap
       assume (push_word[WORD_COUNT_W-1:40] == '0);
       if (i_push_queue == QUEUE_IDX_W'(TONE)) begin
@@ -152,8 +165,9 @@ module etq_fv_queues
       .i_push      (push[TONE]),
       .i_push_instr(i_push_instr),
       .i_level     (level[TONE]),
-      .i_cmd       ({tone_phase_cmd, tone_freq_cmd, window_cmd, etq_cmd_t'('0)}),
+      .i_cmd       ({tone_phase_cmd, tone_freq_cmd, etq_cmd_t'('0)}),
       .i_wait_cmd  ('0),
+      .i_window_cmd(window_cmd),
       .i_outcome   ('0),
       .i_illegal   (illegal[TONE]),
       .i_late      (late[TONE]),
@@ -171,8 +185,9 @@ module etq_fv_queues
       .i_push      (push[DRIVE]),
       .i_push_instr(i_push_instr),
       .i_level     (level[DRIVE]),
-      .i_cmd       ({drive_phase_cmd, drive_freq_cmd, etq_cmd_t'('0), play_cmd}),
+      .i_cmd       ({drive_phase_cmd, drive_freq_cmd, play_cmd}),
       .i_wait_cmd  (wait_cmd),
+      .i_window_cmd('0),
       .i_outcome   (i_outcome),
       .i_illegal   (illegal[DRIVE]),
       .i_late      (late[DRIVE]),

@@ -5,68 +5,90 @@ module etq_queue_rules
 #(
     parameter bit DRIVE = 1'b0
 ) (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic          [ WORD_COUNT_W-1:0] i_word,
-    input logic                              i_running,
-    input logic                              i_stop,
-    // Accepted pushes, tagged with their push number in arg[31:16]
-    input logic                              i_push,
-    input etq_instr_t                        i_push_instr,
-    input logic          [QUEUE_LEVEL_W-1:0] i_level,
-    // Command buses of the queue, PLAY, WINDOW, SET_FREQ, SET_PHASE and WAIT_BRANCH
-    input etq_cmd_t      [              3:0] i_cmd,
-    input etq_wait_cmd_t                     i_wait_cmd,
-    input etq_outcome_t                      i_outcome,
-    input logic                              i_illegal,
-    input logic                              i_late,
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic            [ WORD_COUNT_W-1:0] i_word,
+    input logic                                i_running,
+    input logic                                i_stop,
+    // Accepted pushes, tagged with their push number in arg[31:16], windows also in arg[15:0]
+    input logic                                i_push,
+    input etq_instr_t                          i_push_instr,
+    input logic            [QUEUE_LEVEL_W-1:0] i_level,
+    // Command buses of the queue, PLAY, SET_FREQ, SET_PHASE, WAIT_BRANCH and the window
+    // starts, each window tagged with its push number in its length
+    input etq_cmd_t        [              2:0] i_cmd,
+    input etq_wait_cmd_t                       i_wait_cmd,
+    input etq_window_cmd_t                     i_window_cmd,
+    input etq_outcome_t                        i_outcome,
+    input logic                                i_illegal,
+    input logic                                i_late,
     // Skip count that every WAIT_BRANCH of the trace carries
-    input logic          [       SKIP_W-1:0] i_skip
+    input logic            [       SKIP_W-1:0] i_skip
 );
 
   localparam int TAG_COUNT_W = 16;
   localparam int BUSES = 5;
+  localparam int WAIT_BUS = 3;
+  localparam int WINDOW_BUS = 4;
 
   typedef logic [TAG_COUNT_W-1:0] count_t;
   typedef logic [TAG_W-1:0] tag_t;
 
-  tag_t                     word_tag;
-  count_t                   pushed_r;
-  count_t                   next_r;
-  count_t                   next_nxt;
-  logic                     owed_r;
-  logic                     late_seen_r;
-  logic                     on_time;
-  count_t                   wait_number_r;
-  logic   [      BUSES-1:0] delivered;
-  count_t [      BUSES-1:0] number;
-  tag_t   [      BUSES-1:0] target;
-  logic                     one_bus;
-  logic   [QUEUE_LEVEL_W:0] unissued;
-  count_t                   waiting;
+  tag_t                          word_tag;
+  count_t                        pushed_r;
+  count_t                        next_r;
+  count_t                        next_nxt;
+  logic                          owed_r;
+  logic                          late_seen_r;
+  logic                          on_time;
+  count_t                        wait_number_r;
+  logic   [           BUSES-1:0] delivered;
+  count_t [           BUSES-1:0] number;
+  tag_t   [           BUSES-1:0] target;
+  count_t [SAMPLES_PER_WORD-1:0] window_number;
+  logic                          window_order;
+  logic                          one_bus;
+  logic   [     QUEUE_LEVEL_W:0] unissued;
+  count_t                        waiting;
 
   assign word_tag = i_word[TAG_W-1:0];
 
   // Gather the deliveries of this cycle
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 3; k++) begin
       delivered[k] = i_cmd[k].valid;
       number[k]    = i_cmd[k].arg[ARG_W-1-:TAG_COUNT_W];
       target[k]    = i_cmd[k].word;
     end
-    delivered[4] = i_wait_cmd.valid;
-    number[4]    = i_wait_cmd.timeout;
-    target[4]    = i_wait_cmd.word;
-    one_bus      = (delivered & (delivered - 1'b1)) == '0;
+    delivered[WAIT_BUS]   = i_wait_cmd.valid;
+    number[WAIT_BUS]      = i_wait_cmd.timeout;
+    target[WAIT_BUS]      = i_wait_cmd.word;
+    delivered[WINDOW_BUS] = i_window_cmd.start != '0;
+    number[WINDOW_BUS]    = next_r;
+    target[WINDOW_BUS]    = i_window_cmd.word;
+    one_bus               = (delivered & (delivered - 1'b1)) == '0;
+  end
+
+  // Number the window starts of a word in sample order
+  always_comb begin
+    window_order = 1'b1;
+    window_number[0] = next_r;
+    for (int o = 0; o < SAMPLES_PER_WORD; o++) begin
+      if (o > 0) window_number[o] = window_number[o-1] + count_t'(i_window_cmd.start[o-1]);
+      if (i_window_cmd.start[o] && i_window_cmd.len_m1[o] != WINDOW_LEN_W'(window_number[o])) begin
+        window_order = 1'b0;
+      end
+    end
   end
 
   // Step the next expected push number past each delivery, and past the skip of a
   // taken outcome
   always_comb begin
     next_nxt = next_r;
-    for (int k = 0; k < BUSES; k++) begin
+    for (int k = 0; k < WINDOW_BUS; k++) begin
       if (delivered[k]) next_nxt = number[k] + 1'b1;
     end
+    if (delivered[WINDOW_BUS]) next_nxt = next_r + count_t'($countones(i_window_cmd.start));
     if (i_outcome.valid && i_outcome.taken) next_nxt = wait_number_r + 1'b1 + count_t'(i_skip);
   end
 
@@ -84,7 +106,7 @@ module etq_queue_rules
       else next_r <= next_nxt;
       if (i_stop || i_outcome.valid) owed_r <= 1'b0;
       else if (i_wait_cmd.valid) owed_r <= 1'b1;
-      if (i_wait_cmd.valid) wait_number_r <= number[4];
+      if (i_wait_cmd.valid) wait_number_r <= number[WAIT_BUS];
     end
   end
 
@@ -93,10 +115,15 @@ module etq_queue_rules
   assign waiting  = pushed_r - next_r;
 
 `ifdef FORMAL
-  // Pushes carry their push number, and an outcome answers a delivered wait
+  // Pushes carry their push number, windows in their length, and an outcome answers a
+  // delivered wait
   m_push_number :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_push || i_push_instr.arg[ARG_W-1-:TAG_COUNT_W] == pushed_r);
+  m_window_number :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_push || i_push_instr.opcode != OP_WINDOW ||
+      i_push_instr.arg[WINDOW_LEN_W-1:0] == WINDOW_LEN_W'(pushed_r));
   m_outcome :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_outcome.valid || (owed_r && !i_wait_cmd.valid &&
@@ -109,7 +136,7 @@ module etq_queue_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !on_time || ((!delivered[0] || number[0] == next_r) && (!delivered[1] ||
       number[1] == next_r) && (!delivered[2] || number[2] == next_r) && (!delivered[3] ||
-      number[3] == next_r) && (!delivered[4] || number[4] == next_r)));
+      number[3] == next_r) && window_order));
   a_one_bus :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !on_time || one_bus);
   a_no_illegal :
