@@ -5,16 +5,16 @@ module etq_fv_result_stream
 #(
     parameter int N_TONES = 2
 ) (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input etq_result_t [N_TONES-1:0][1:0] i_result,
-    input logic                           i_tready
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input etq_result_t [N_TONES-1:0] i_result,
+    input logic                      i_tready
 );
 
   logic [     N_TONES*RECORD_W-1:0] tdata;
   logic [N_TONES*RECORD_KEEP_W-1:0] tkeep;
   logic                             tvalid;
-  logic [            2*N_TONES-1:0] drop;
+  logic [              N_TONES-1:0] drop;
 
   // Start in reset
   logic                             started_r = 1'b0;
@@ -30,7 +30,7 @@ module etq_fv_result_stream
   etq_result_stream u_dut (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_result(i_result),
+      .i_record(i_result),
       .o_tdata (tdata),
       .o_tkeep (tkeep),
       .o_tvalid(tvalid),
@@ -84,32 +84,28 @@ module etq_fv_result_stream
 
   for (genvar t = 0; t < N_TONES; t++) begin : g_payload
     etq_record_t seen;
-    etq_record_t lane_record[2];
+    etq_record_t arriving;
 
     assign seen = tdata[RECORD_W*t+:RECORD_W];
 
     always_comb begin
-      for (int l = 0; l < 2; l++) begin
-        lane_record[l]           = '0;
-        lane_record[l].i         = i_result[t][l].i;
-        lane_record[l].q         = i_result[t][l].q;
-        lane_record[l].seq       = i_result[t][l].seq;
-        lane_record[l].tone      = TONE_IDX_W'(t);
-        lane_record[l].state     = i_result[t][l].state;
-        lane_record[l].leak      = i_result[t][l].leak;
-        lane_record[l].truncated = i_result[t][l].truncated;
-        lane_record[l].aborted   = i_result[t][l].aborted;
-      end
+      arriving           = '0;
+      arriving.i         = i_result[t].i;
+      arriving.q         = i_result[t].q;
+      arriving.seq       = i_result[t].seq;
+      arriving.tone      = TONE_IDX_W'(t);
+      arriving.state     = i_result[t].state;
+      arriving.leak      = i_result[t].leak;
+      arriving.truncated = i_result[t].truncated;
+      arriving.aborted   = i_result[t].aborted;
     end
 
-    for (genvar l = 0; l < 2; l++) begin : g_lane
-      m_tagged :
-      assume property (@(posedge i_clk) !i_result[t][l].valid || tag_of(
-          lane_record[l]
-      ) == tag_record(
-          i_result[t][l].seq, t
-      ));
-    end
+    m_tagged :
+    assume property (@(posedge i_clk) !i_result[t].valid || tag_of(
+        arriving
+    ) == tag_record(
+        i_result[t].seq, t
+    ));
 
     a_payload :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !tkeep[RECORD_KEEP_W*t] || tag_of(

@@ -3,19 +3,21 @@
 module etq_stream_rules
   import etq_pkg::*;
 #(
-    parameter int N_TONES  = 2,
-    // Staging for 16 records, the offered transfer and two results whose drop is
-    // reported a cycle after their arrival
-    parameter int HELD_MAX = 19
+    parameter int N_TONES = 2,
+    // Staging for 16 records, the offered transfer and a result whose drop is reported
+    // a cycle after its arrival
+    parameter int HELD_MAX = 18,
+    // Check the record order, which needs results numbered from zero since reset
+    parameter bit CHECK_ORDER = 1'b1
 ) (
-    input logic                                         i_clk,
-    input logic                                         i_rst_n,
-    input etq_result_t [              N_TONES-1:0][1:0] i_result,
-    input logic        [     N_TONES*RECORD_W-1:0]      i_tdata,
-    input logic        [N_TONES*RECORD_KEEP_W-1:0]      i_tkeep,
-    input logic                                         i_tvalid,
-    input logic                                         i_tready,
-    input logic        [            2*N_TONES-1:0]      i_drop
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input etq_result_t [              N_TONES-1:0] i_result,
+    input logic        [     N_TONES*RECORD_W-1:0] i_tdata,
+    input logic        [N_TONES*RECORD_KEEP_W-1:0] i_tkeep,
+    input logic                                    i_tvalid,
+    input logic                                    i_tready,
+    input logic        [              N_TONES-1:0] i_drop
 );
 
   localparam int COUNT_W = 8;
@@ -63,18 +65,21 @@ module etq_stream_rules
     logic [       WINDOW-1:0] gone_r;
     logic [       WINDOW-1:0] gone_nxt;
     logic [     DISTANCE_W:0] skipped;
+    // Only the order check reads the expected number, and simulation leaves it out
+    /* verilator lint_off UNUSEDSIGNAL */
     seq_t                     expected;
-    seq_t                     lane_seq_r [2];
+    /* verilator lint_on UNUSEDSIGNAL */
+    seq_t                     seq_r;
     logic [      COUNT_W-1:0] held_r;
-    logic [              1:0] arrived;
-    logic [              1:0] arrived_r;
-    logic [              1:0] dropped;
+    logic                     arrived;
+    logic                     arrived_r;
+    logic                     dropped;
     logic                     taken;
     logic [      COUNT_W-1:0] quiet_r;
 
     assign keep    = i_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W];
-    assign arrived = {i_result[t][1].valid, i_result[t][0].valid};
-    assign dropped = i_drop[2*t+:2];
+    assign arrived = i_result[t].valid;
+    assign dropped = i_drop[t];
     assign taken   = fire && filled[t];
 
     // Skip the dropped sequence numbers ahead of the next expected record
@@ -86,19 +91,17 @@ module etq_stream_rules
       expected = out_next_r + seq_t'(skipped);
     end
 
-    // Mark drops by distance from the next expected record, a cycle after their arrival
+    // Mark a drop by its distance from the next expected record, a cycle after its arrival
     always_comb begin
       gone_nxt = gone_r;
-      for (int l = 0; l < 2; l++) begin
-        if (dropped[l]) gone_nxt[DISTANCE_W'(lane_seq_r[l]-out_next_r)] = 1'b1;
-      end
+      if (dropped) gone_nxt[DISTANCE_W'(seq_r-out_next_r)] = 1'b1;
       if (taken) gone_nxt = gone_nxt >> (skipped + 1'b1);
     end
 
     // Count records into the staging and out of it, and cycles of a drained stream
     always_ff @(posedge i_clk) begin
-      arrived_r <= i_rst_n ? arrived : 2'b00;
-      for (int l = 0; l < 2; l++) lane_seq_r[l] <= i_result[t][l].seq;
+      arrived_r <= i_rst_n && arrived;
+      seq_r     <= i_result[t].seq;
       if (!i_rst_n) begin
         in_next_r  <= '0;
         out_next_r <= '0;
@@ -106,40 +109,41 @@ module etq_stream_rules
         held_r     <= '0;
         quiet_r    <= '0;
       end else begin
-        in_next_r <= in_next_r + seq_t'(arrived[0]) + seq_t'(arrived[1]);
-        held_r <= held_r + COUNT_W'(arrived[0]) + COUNT_W'(arrived[1]) -
-            COUNT_W'(dropped[0]) - COUNT_W'(dropped[1]) - COUNT_W'(taken);
+        in_next_r <= in_next_r + seq_t'(arrived);
+        held_r <= held_r + COUNT_W'(arrived) - COUNT_W'(dropped) - COUNT_W'(taken);
         gone_r <= gone_nxt;
         if (taken) out_next_r <= slot[t].seq + 1'b1;
-        if (arrived != '0 || !i_tready) quiet_r <= '0;
+        if (arrived || !i_tready) quiet_r <= '0;
         else if (quiet_r != '1) quiet_r <= quiet_r + 1'b1;
       end
     end
 
 `ifdef FORMAL
-    // Results arrive in window order, numbered from zero, the lower offset first
+    // Results arrive in window order, numbered from zero
     m_sequence :
     assume property (@(posedge i_clk) disable iff (!i_rst_n)
-        (!arrived[0] || i_result[t][0].seq == in_next_r) &&
-        (!arrived[1] || i_result[t][1].seq == in_next_r + seq_t'(arrived[0])));
-    m_lane_order :
-    assume property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(arrived[0] && arrived[1]) || i_result[t][0].offset < i_result[t][1].offset);
+        !arrived || i_result[t].seq == in_next_r);
 `endif
 
     // One record or one drop per result, never more than the staging holds
     a_no_excess :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= COUNT_W'(HELD_MAX));
     a_drop_arrived :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (dropped & ~arrived_r) == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !dropped || arrived_r);
     a_record_owed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        COUNT_W'(dropped[0]) + COUNT_W'(dropped[1]) + COUNT_W'(taken) <= held_r);
+        COUNT_W'(dropped) + COUNT_W'(taken) <= held_r);
 
     // Records leave in window order, each once, and none is skipped without its drop
-    a_record_order :
+    if (CHECK_ORDER) begin : g_order
+      a_record_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !taken || (slot[t].seq == expected && slot[t].tone == TONE_IDX_W'(t)));
+    end
+
+    a_record_tone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !taken || (slot[t].seq == expected && slot[t].tone == TONE_IDX_W'(t)));
+        !taken || slot[t].tone == TONE_IDX_W'(t));
 
     // A stream that is ready and gets no results empties, so no record is lost unseen
     a_drained :
@@ -149,13 +153,13 @@ module etq_stream_rules
     a_keep_whole :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) keep == '0 || keep == '1);
 
-    // Reach a drop, a record taken after a stall, and two records in one cycle
+    // Reach a drop, a record taken after a stall, and a record taken as one arrives
     c_drop :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) dropped != '0);
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) dropped);
     c_taken_after_stall :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) taken && stall_r);
-    c_two_arrive :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) arrived == 2'b11 && taken);
+    c_arrive_taken :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) arrived && taken);
     a_empty_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         keep != '0 || i_tdata[RECORD_W*t+:RECORD_W] == '0);
