@@ -1,2 +1,5 @@
 etq_axil_rules.sv
+etq_run_rules.sv
+etq_window_rules.sv
+etq_stream_rules.sv
 etq_sim_bind.sv

@@ -22,4 +22,46 @@ bind etq_regs_axi etq_axil_rules u_axil_rules (
     .i_write  (o_write),
     .i_read   (o_read)
 );
+
+bind etq_timebase etq_run_rules u_run_rules (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_start     (i_start),
+    .i_stop      (i_stop),
+    .i_word      (o_word),
+    .i_running   (o_running),
+    .i_run_start (o_start),
+    .i_preroll   (o_preroll),
+    .i_run_stop  (o_stop),
+    .i_stopping  (o_stopping),
+    .i_idle      (o_idle),
+    .i_start_held(o_start_held)
+);
+
+bind etq_boxcar etq_window_rules u_window_rules (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_word   (i_word),
+    .i_running(i_running),
+    .i_start  (i_start),
+    .i_stop   (i_stop),
+    .i_cmd    (i_window_cmd),
+    .i_result (o_close),
+    .i_overlap(o_overlap)
+);
+
+// Results are numbered from zero in every run, so the record order is left to the proof
+bind etq_result_stream etq_stream_rules #(
+    .N_TONES    (N_TONES),
+    .CHECK_ORDER(1'b0)
+) u_stream_rules (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_result(i_record),
+    .i_tdata (o_tdata),
+    .i_tkeep (o_tkeep),
+    .i_tvalid(o_tvalid),
+    .i_tready(i_tready),
+    .i_drop  (o_drop)
+);
 `endif
