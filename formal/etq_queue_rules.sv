@@ -150,6 +150,36 @@ module etq_queue_rules
         !delivered[k] || (i_running && !i_stop && target[k] == word_tag + tag_t'(CMD_LEAD)));
   end
 
+  // Remember the word and sample of the first pushes, enough for a proof's depth
+  localparam int NOTED = 8;
+  localparam int NOTED_W = $clog2(NOTED);
+
+  tag_t [NOTED-1:0]               noted_word_r;
+  logic [NOTED-1:0][OFFSET_W-1:0] noted_offset_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      noted_word_r[pushed_r[NOTED_W-1:0]]   <= i_push_instr.sample[OFFSET_W+:TAG_W];
+      noted_offset_r[pushed_r[NOTED_W-1:0]] <= i_push_instr.sample[OFFSET_W-1:0];
+    end
+  end
+
+  // A command on time is for its own word, and a window start on its own sample
+  for (genvar k = 0; k < WINDOW_BUS; k++) begin : g_own_word
+    a_own_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !on_time || !delivered[k] || number[k] >= count_t'(NOTED) ||
+        target[k] == noted_word_r[number[k][NOTED_W-1:0]]);
+  end
+
+  for (genvar o = 0; o < SAMPLES_PER_WORD; o++) begin : g_own_sample
+    a_own_sample :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !on_time || !i_window_cmd.start[o] || window_number[o] >= count_t'(NOTED) ||
+        (i_window_cmd.word == noted_word_r[window_number[o][NOTED_W-1:0]] &&
+        noted_offset_r[window_number[o][NOTED_W-1:0]] == OFFSET_W'(o)));
+  end
+
   // Every pushed instruction is unissued, pending or gone
   a_account :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
