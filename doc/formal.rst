@@ -49,15 +49,46 @@ A unit that is sized by parameters is elaborated alone with ``-G`` in its own
 Checkers in simulation
 ----------------------
 
-``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds ``etq_axil_rules``
-into every ``etq_regs_axi`` inside ``ifndef SYNTHESIS``, so the AXI4-Lite rules
-run as concurrent assertions in every top-level test. Outside ``FORMAL`` the
-manager rules that the proof assumes are asserted on the testbench, and the
-checker adds implication forms of the response rules. The other checkers are not
-bound yet. Their properties are written in the same one-expression form and
-are legal concurrent SVA, but their assumptions (one symbolic table, numbered
-results, tagged pushes) hold only in the proofs, so they need a simulation
-mode before they can be bound.
+``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds four checkers into
+the units of every top-level test inside ``ifndef SYNTHESIS``. They run as
+concurrent assertions, and a failing one ends the test with an assertion
+error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound into
+     - Runs in simulation
+   * - ``etq_axil_rules``
+     - ``etq_regs_axi``
+     - The AXI4-Lite rules. The manager rules that the proof assumes are
+       asserted on the testbench, and the response rules are added in
+       implication form.
+   * - ``etq_run_rules``
+     - ``etq_timebase``
+     - The whole reference timebase, with the pre-roll.
+   * - ``etq_window_rules``
+     - every ``etq_boxcar``
+     - The reference window control, pairing, close flags, ``o_overlap``,
+       close tags and sequence numbers. The command contract that the proof
+       assumes (starts only while running, outside the stop cycle and
+       ``CMD_LEAD`` words ahead) is asserted on the sequencer.
+   * - ``etq_stream_rules``
+     - ``etq_result_stream``
+     - The AXI4-Stream rules, one record or one drop per result, the held
+       count and the drain. The record order is left out with
+       ``CHECK_ORDER = 0``, because it counts sequence numbers from reset and
+       every run numbers its windows from zero.
+
+``etq_arm_rules`` and ``etq_queue_rules`` are not bound. The arm rules do not
+model a table commit during a decision, and the queue rules need pushes that
+carry their own push number.
+
+To confirm that the bound checkers are live, each was once given a false
+property on a copy of the worktree, and the tests ``top_preroll_small`` and
+``top_windows_short_small`` (``a_preroll``, ``a_close``) and
+``top_chain_small`` (``a_record_tone``) failed on them with assertion errors.
 
 Proofs
 ------
@@ -74,7 +105,9 @@ Proofs
      - AXI4-Lite rules: nothing offered in the cycle after reset, BVALID and
        RVALID held until taken with BRESP, RRESP and RDATA stable, one write
        and one read at a time, exactly one bank act and one response per
-       request, writes two cycles apart, address and data passed unchanged
+       request, writes two cycles apart, address and data passed unchanged.
+       Each response is SLVERR exactly when the bank answered with an error
+       or, for a deferred request, a refusal
      - prove (PDR), unbounded
    * - ``result_stream``
      - ``etq_result_stream``, two tones
@@ -85,12 +118,12 @@ Proofs
        records plus the offered transfer held, records of a tone in window
        order with no gap except a counted drop, and each record's payload
        the one it arrived with
-     - bmc, depth 10
+     - bmc, depth 12
    * - ``result_stream_cover``
      - as above
-     - Reached: a drop, a record taken after a stall, two results of a tone
-       in one cycle
-     - cover, depth 10
+     - Reached: a drop after 16 staged records (step 20), a record taken
+       after a stall, a record taken in the cycle in which another arrives
+     - cover, depth 22
    * - ``timebase_drain``
      - ``etq_timebase``
      - Reference timebase: RUNNING, the stop cycle, exactly 64 drain cycles,
@@ -100,7 +133,9 @@ Proofs
      - prove (PDR), unbounded
    * - ``timebase_preroll``
      - ``etq_timebase``
-     - As above, and the first running cycle reads ``W = -16``
+     - As above, and the first running cycle reads ``W = -16``, and the
+       pre-roll flag is high in exactly the first 16 running cycles, up to
+       and including a stop cycle that falls inside them
      - prove (PDR), unbounded
    * - ``timebase_cover``
      - ``etq_timebase``
@@ -125,22 +160,42 @@ Proofs
    * - ``queues``
      - ``etq_timebase`` and ``etq_sequencer`` with one tone queue and one
        drive queue, each on the RAM model below
-     - Reference counts per queue: commands delivered in push order, one per
-       cycle, none lost, repeated or skipped except by the ``skip`` count of
-       a taken WAIT_BRANCH or by STOP, no ILLEGAL, every command delivered
+     - Reference counts per queue: commands delivered in push order, one bus
+       per cycle, none lost, repeated or skipped except by the ``skip`` count
+       of a taken WAIT_BRANCH or by STOP, no ILLEGAL, every command delivered
        ``CMD_LEAD`` words ahead while running and never in the stop cycle,
        pushed instructions equal to LEVEL plus at most nine pending, and
-       nothing delivered while a wait is owed
-     - bmc, depth 14
+       nothing delivered while a wait is owed. The window starts of one word
+       arrive together on the start bus, one per sample, in push order by
+       sample. A command on time carries its own word, and a window start
+       sits on its own sample (checked for the first eight pushes of a queue,
+       which is more than a trace of this depth can push)
+     - bmc, depth 13
    * - ``boxcar``
      - ``etq_timebase`` and ``etq_boxcar``, one tone
      - Window pairing: every open is closed before the next one opens and
        nothing closes unopened, the closes of each word fall exactly on the
        samples of the reference window control (length, truncation by the
-       next start, ABORTED at the stop word), with the TRUNCATED and ABORTED
-       flags, each result in its close word plus ``BOXCAR_LATENCY``, and
-       sequence numbers in window order from START
-     - bmc, depth 34
+       next start, ABORTED at the stop word) with the TRUNCATED and ABORTED
+       flags, ``o_overlap`` marks exactly the truncated closes in cycle
+       ``W + 1``, each entry of ``o_close`` carries its close word, its offset
+       and zero state and leakage in cycle ``W + 8``, and sequence numbers run
+       in window order from START
+     - bmc, depth 30
+   * - ``tone_results``
+     - ``etq_tone_results`` with its ``etq_close_buffer``, both
+       discriminators cut
+     - Every close that enters gives exactly one record, records leave in
+       window order with the flags and I and Q they entered with, and none
+       stays behind once the closes stop. The fixed result is the word's last
+       close, once, and the record of a word's last close carries the fixed
+       result's state and leakage
+     - bmc, depth 14
+   * - ``tone_results_cover``
+     - as above
+     - Reached: a backlog of ten closes, and the record of a watched last
+       close
+     - cover, depth 14
 
 Abstractions
 ------------
@@ -151,10 +206,10 @@ Abstractions
    * - Cut
      - Where
      - Kept intact
-   * - Readout results are free symbolic inputs: state, leakage, flags, I and
-       Q, and any close offset. Only the close word is tied to the arrival
-       cycle (``RESULT_LATENCY``), and two lanes of a tone in one cycle have
-       different offsets. NCO, mixer, boxcar and discriminators are absent
+   * - Readout results are free symbolic inputs, one per tone: state,
+       leakage, flags, I and Q, and any close offset. The close word is tied
+       to the arrival cycle (``RESULT_LATENCY``) and was a running word after
+       the pre-roll. NCO, mixer, boxcar and the result paths are absent
      - ``branch``
      - Word compare, arms, result vector, table match, range pick, start
        resolve and the hold line
@@ -163,22 +218,39 @@ Abstractions
        the hand-off depth. Commits are not modelled
      - ``branch``
      - Every field of entries 0 and 1, and the arms' full entry ranges
-   * - One tone only. With two tones the proof had not passed the first
-       outcome frame (38) after five minutes
-     - ``branch``
-     - Both lanes of the tone
-   * - Wait commands are free within their contract: only while running, not
-       in the stop cycle, ``CMD_LEAD`` words ahead, and one per channel until
-       its outcome
+   * - One tone only, as in the earlier two-lane proof, where two tones had
+       not passed the first outcome frame (38) after five minutes
      - ``branch``
      -
-   * - Products from the mixer are free symbolic inputs
+   * - Wait commands are free within their contract: only while running, not
+       in the stop cycle, ``CMD_LEAD`` words ahead, and one per channel until
+       its outcome. A wait for a pre-roll word is allowed
+     - ``branch``
+     -
+   * - Products from the mixer are free symbolic inputs. The start bus is
+       free within its contract (only while running, not in the stop cycle,
+       ``CMD_LEAD`` words ahead), so starts for pre-roll words are allowed
      - ``boxcar``
      - Window control, edge masks, accumulators and the result pipeline
-   * - Results at the stream are free, numbered in window order per tone, and
-       their low I and Q bits and flags are a function of their sequence
-       number, so that a mix of two records shows. The upper I and Q bits are
-       free and not compared
+   * - Closes at the result paths are free within the boxcar's contract:
+       close word ``W - 8``, entry ``k`` at offset ``k``, numbered in window
+       order, and at most ``k + 9`` closes in any ``k`` consecutive words.
+       Their low I and Q bits and flags are a function of their sequence
+       number. The run start is held low, so numbers never restart
+     - ``tone_results``
+     - Last-close pick, close buffer, marker line, decision queue and record
+       register
+   * - Both discriminators are replaced by ``etq_discriminator_cut.sv``,
+       which has the same five stages and passes every field through. Its
+       state and leakage bits are two bits of the settings, which are free in
+       every cycle, and each path registers its own copy in another cycle, so
+       the two paths decide freely and independently
+     - ``tone_results``
+     -
+   * - Results at the stream are free, one per tone, numbered in window
+       order, and their low I and Q bits and flags are a function of their
+       sequence number, so that a mix of two records shows. The upper I and Q
+       bits are free and not compared
      - ``result_stream``
      - Staging, transfer slots and drop logic
    * - Outcomes at the drive queue are free within their contract: only
@@ -186,9 +258,11 @@ Abstractions
        taken and timed out. Every WAIT_BRANCH carries one symbolic skip count
      - ``queues``
      - Queues, RAMs, head buffers, pending list, dispatch
-   * - Pushes carry their push number in ``arg[31:16]``, use legal opcodes of
-       their queue, rise in word within a queue, are never back to back, never
-       in the stop cycle and never to a full queue, and CLEAR is never written
+   * - Pushes carry their push number in ``arg[31:16]``, and a WINDOW also in
+       its length, ``arg[15:0]``. They use legal opcodes of their queue, rise
+       in word within a queue except that WINDOWs share a word on rising
+       samples, are never back to back, never in the stop cycle and never to a
+       full queue, and CLEAR is never written
      - ``queues``
      -
    * - The queue RAM wrapper is replaced by ``etq_ram_1r1w_model.sv``, which
@@ -198,20 +272,20 @@ Abstractions
      - ``queues``
      - Both RAM ports with their one-cycle read and old data on a
        same-address write
-   * - Register bank answers (block, defer, done, error, read data) are free
+   * - Register bank answers (error, defer, done, refusal, read data) are free
      - ``regs_axi``
      - The whole AXI4-Lite front end
 
-Each checker is written against the ports that its unit has today, so a change
-of a unit's ports means a change of its harness. The boxcar checker
-(``etq_window_rules``) already takes the start bus ``etq_window_cmd_t`` and a
-close mask per word, and its harness maps today's one-start command and result
-lanes onto them.
+A free value must come from a harness input. An undriven net in a cut module
+is read by Yosys as ``x``, and every reader of an ``x`` gets its own free
+value, so two readers of one net can disagree. The first discriminator cut
+showed this as a false counterexample, and the cut now takes its free bits
+from the settings port.
 
 Results
 -------
 
-.. list-table:: Last run of ``make formal`` (two proofs at a time, on a shared machine)
+.. list-table:: Last run of ``make formal FORMAL_JOBS=8`` (eight proofs at a time, on a shared machine)
    :header-rows: 1
 
    * - Proof
@@ -222,47 +296,57 @@ Results
      - 2
    * - ``result_stream``
      - PASS
-     - 71
+     - 50
    * - ``result_stream_cover``
      - PASS
-     - 3
+     - 8
    * - ``timebase_drain``
      - PASS
-     - 114
+     - 168
    * - ``timebase_preroll``
-     - FAIL, listed as a known failure
-     - 2
+     - PASS
+     - 174
    * - ``timebase_cover``
      - PASS
-     - 5
+     - 10
    * - ``branch``
      - PASS
-     - 292
+     - 170
    * - ``branch_cover``
      - PASS
-     - 227
+     - 172
    * - ``queues``
      - PASS
      - 235
    * - ``boxcar``
      - PASS
-     - 164
+     - 162
+   * - ``tone_results``
+     - PASS
+     - 43
+   * - ``tone_results_cover``
+     - PASS
+     - 19
 
-The whole run took 9 minutes 47 seconds of wall time with two proofs at a time,
-while other jobs loaded the machine (an earlier run of the same proofs took 7
-minutes 32 seconds). With one proof per core the longest proof sets the wall
-time. ``branch`` took up to 292 s, so a slower machine can reach the 420 s
-time-out, which fails the target.
+The whole run took 3 minutes 55 seconds of wall time, measured around ``make
+formal FORMAL_JOBS=8`` on eight cores while other jobs loaded the machine (a
+load average of up to 14). The longest proof, ``queues``, sets the wall time.
+At 235 s it keeps a margin to the 420 s time-out, but a slower or busier
+machine narrows it. Its depth is 13 steps, one less than before, because the
+checks of each command's own word and sample made the fourteenth step too
+slow for the time-out. ``boxcar`` is bounded at 30 steps instead of 34, after a
+run at 34 steps took 373 s while other proofs shared the machine. The planted
+faults of both proofs were found at steps 27 and 12, inside the new depths.
 
 Reaching the checks
 -------------------
 
 A bounded proof says nothing about behaviour that its depth cannot reach, so
 the cover proofs show that the interesting cases happen inside the depth. For
-``boxcar`` and ``queues`` a cover run did not finish within the time budget,
-so each proof was run once by hand on a copy of its unit with one planted fault
-(never in the product), and the fault was found. Their checkers carry cover
-statements for such a run.
+``boxcar`` and ``queues`` a cover run did not finish within the time budget, so
+each proof was run by hand on a copy of its unit with one planted fault (never
+in the product), and the fault was found. Their checkers carry cover statements
+for such a run.
 
 .. list-table::
    :header-rows: 1
@@ -288,34 +372,45 @@ statements for such a run.
    * - ``queues``
      - the skip continuation placed one instruction too far
      - frame 12, after a taken WAIT_BRANCH
+   * - ``queues``
+     - a WINDOW from the pending list placed on the neighbouring sample
+     - ``a_own_sample``, step 7
+   * - ``tone_results``
+     - the record of a word's last close keeps the serial decision
+     - ``a_marker_bits``, step 11
+
+The planted faults of the first six rows were run on the earlier units, before
+the pre-roll, the start bus and the one-lane result paths, and were not run
+again. ``tone_results_cover`` reaches a backlog of ten closes (step 4) and the
+record of a watched last close (step 11).
 
 Known failures
 --------------
 
-``timebase_preroll`` fails because the timebase starts a run at word 0 and has
-no pre-roll, while the interface specification (Timebase and port alignment)
-starts a run at ``W = -16``. The counterexample is a START from idle: the first
-running cycle reads ``W = 0``.
+No proof fails on the current design, so ``formal/known_failures.txt`` lists
+none. ``timebase_preroll`` passes since the timebase has its pre-roll.
 
 What is not proved
 ------------------
 
 * Liveness beyond the stated bounds, such as a push that is eventually
   delivered. The bounded proofs hold only to their depth.
+* At the result paths, that no close stays behind. A backlog of ten closes
+  needs about 20 cycles to drain, beyond the depth of 14, so a close lost at
+  the end of a trace is not seen. Loss before a later record shows as a gap in
+  the order.
+* At the result stream, drops and a full staging. A drop needs 17 stalled
+  records, so it is reached by the cover run at depth 22, but the accounting
+  and order are proved only to depth 12, where at most ten records are staged.
 * CLEAR, illegal opcodes, duplicate commands and late instructions at the
-  queues, and several instructions of one queue on one word.
-* Table commits during a decision, and table entries from 4 on.
-* The boxcar's several starts in one word and the close buffer, which do not
-  exist in the current RTL.
+  queues, and instructions of other kinds than WINDOW that share a word.
+* Table commits during a decision, and table entries from 2 on.
 * Two tones at the branch unit, and a tone mask with more than one tone.
+* A new run at the result paths, and the discriminators themselves.
 * The whole register file (``etq_regs``), the pulse player and the top level.
 
 After a change of these units
 -----------------------------
 
-Each proof must be run again when its unit changes. The pre-roll, several
-window starts per word, the close buffer, the record order and a deeper result
-staging change ``timebase_preroll`` (which should then pass and leave the
-known failures), ``boxcar`` (whose harness then connects the start bus and the
-close mask directly), ``result_stream``, ``branch`` and ``queues`` (whose tone
-queue then drives the start bus).
+Each proof must be run again when its unit changes, and each harness follows
+its unit's ports.
