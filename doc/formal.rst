@@ -375,13 +375,18 @@ for such a run.
    * - ``queues``
      - a WINDOW from the pending list placed on the neighbouring sample
      - ``a_own_sample``, step 7
+   * - ``boxcar``
+     - a window open at the end of a word not cut by a start on sample 0 of
+       the next word
+     - frame 19, by ``bmc3``, whose witness map names ``a_overlap`` for the
+       failing output (no trace, because of the memories)
    * - ``tone_results``
      - the record of a word's last close keeps the serial decision
      - ``a_marker_bits``, step 11
 
 The planted faults of the first six rows were run on the earlier units, before
 the pre-roll, the start bus and the one-lane result paths, and were not run
-again. ``tone_results_cover`` reaches a backlog of ten closes (step 4) and the
+again. The last three were run on the current units and harnesses. ``tone_results_cover`` reaches a backlog of ten closes (step 4) and the
 record of a watched last close (step 11).
 
 Known failures
