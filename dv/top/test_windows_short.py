@@ -596,7 +596,9 @@ async def test_commit_around_a_burst(dut):
     Every burst has eight one-sample windows on a positive level, so set A gives
     state 1 and leakage 0 and set B state 0 and leakage 1, while a mix of the two
     would give 1 and 1 or 0 and 0. The commits alternate A and B, one per burst,
-    at offsets from 20 cycles before to 36 cycles after the burst's ADC cycle."""
+    at offsets from 20 cycles before to 36 cycles after the burst's ADC cycle.
+    The bursts alternate between two tones, because 57 bursts of eight windows
+    would overflow one queue of 256 instructions."""
     rng = rng_for(9)
     offsets = list(range(-20, 37))
     spacing = 60
@@ -605,25 +607,29 @@ async def test_commit_around_a_burst(dut):
     adc = AdcStimulus(BUILD.n_lines, {line: clip16(rng.uniform(80, 250, 8 * words)) for line in range(BUILD.n_lines)})
     env = TopEnv(dut, BUILD, adc)
     await env.start()
-    tone = LAST_TONE
+    burst_tones = [LAST_TONE, LAST_TONE - 1]
 
     async def body():
         s = Script(BUILD)
-        s.discriminator(tone, **SET_A)
-        program = Program(tone)
         bursts = [first_word + spacing * k for k in range(len(offsets))]
-        for word in bursts:
-            for offset in range(8):
-                program.window(8 * word + offset, 1)
-        assert first_late(program.words()) is None
-        program.push(s)
+        owner = [burst_tones[k % 2] for k in range(len(bursts))]
+        for tone in burst_tones:
+            s.discriminator(tone, **SET_A)
+            program = Program(tone)
+            for word, burst_tone in zip(bursts, owner):
+                if burst_tone == tone:
+                    for offset in range(8):
+                        program.window(8 * word + offset, 1)
+            assert first_late(program.words()) is None
+            program.push(s)
         await load(env, s)
         delay = await write_delay(env)
         await env.write(rm.REG_CTRL, rm.CTRL_START)
         run = env.timebase.runs[-1]
         achieved = []
         for index, (word, offset) in enumerate(zip(bursts, offsets)):
-            chosen = SET_B if index % 2 == 0 else SET_A
+            tone = owner[index]
+            chosen = SET_B if (index // 2) % 2 == 0 else SET_A
             shadow = Script(BUILD)
             shadow.discriminator(tone, **chosen)
             writes = [(a, d) for _, a, d in shadow.ops[:-1]]
@@ -636,10 +642,14 @@ async def test_commit_around_a_burst(dut):
         assert achieved == offsets, f"commit offsets {achieved}"
         await env.until_word(words - 20)
         prediction = await verify(env, "commit_around_a_burst")
-        records = prediction.records[tone]
-        assert len(records) == 8 * len(bursts) and all(r.observed is not None for r in records)
+        records = {tone: prediction.records[tone] for tone in burst_tones}
+        for tone in burst_tones:
+            assert len(records[tone]) == 8 * owner.count(tone)
+            assert all(r.observed is not None for r in records[tone])
         for index, offset in enumerate(offsets):
-            burst = records[8 * index:8 * index + 8]
+            tone = owner[index]
+            position = owner[:index].count(tone)
+            burst = records[tone][8 * position:8 * position + 8]
             seen = {(r.observed.state, r.observed.leak) for r in burst}
             allowed = {(r.state, r.leak) for r in burst if len(r.states) == 1}
             env.log.info(f"commit at offset {offset:+d}: records judged {sorted(seen)},"
