@@ -5,35 +5,11 @@ This list holds the tests that fail, the targets that are not met, the
 features that are not built yet and the weaknesses that are known. Each line
 gives the reason. Tests that are expected to fail are also listed, one per
 line, in ``dv/known_failures.txt``, which ``make test`` reads so that they are
-reported as known failures and do not fail the run.
+reported as known failures and do not fail the run. No test is listed there
+now.
 
-Requirements not met
---------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Two window starts of one tone in one word (``test_short_windows_in_one_word``
-       fails)
-     - The requirements allow windows of any length to start on any sample and
-       follow each other back to back, so two 4-sample windows at samples 800
-       and 804 should give two results. The design opens at most one window
-       per tone and word and drops the second start with ILLEGAL, because each
-       tone has two accumulation lanes and two discriminators.
-   * - Two commands of one kind for one word from one queue
-     - Two PLAYs or two SET_PHASEs of one channel within one word (such as two
-       virtual Z gates at samples 803 and 806) are not possible. The second is
-       dropped with ILLEGAL, for the same reason as above.
-   * - Samples 0 to 127 of a run
-     - Commands need 16 words of notice and the timebase starts at word 0 on
-       START, so the first instruction of a program must be on word 16 or
-       later.
-
-Targets not met
----------------
+Not built yet
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -41,14 +17,10 @@ Targets not met
 
    * - Item
      - Reason
-   * - Setup timing at 480 MHz (``make synth``)
-     - The mixer's first product stage misses the 2,083 ps clock by 176 ps in
-       the large build and 116 ps in the small one, on 78 and 28 endpoints.
-       Every other path meets. Each ADC sample bit feeds four byte products
-       for the cosine and four for the sine, and reaching them takes about
-       500 ps. The fix is a second copy of the sample register for the sine
-       products, which needs a second sample port on the mixer. Two rounds
-       of retiming took the worst slack from -4,510 ps to -176 ps.
+   * - Layout (``make pnr``), equivalence of the routed netlists and the
+       gate-level test from X
+     - Not written yet. The design had to reach its final windowing and
+       timing first, which ``make synth`` now shows for both builds.
 
 Weaknesses
 ----------
@@ -61,13 +33,31 @@ Weaknesses
      - Reason
    * - Envelope access during dense playback
      - Word 0 of every pulse lies in bank 0. While pulses start on every word,
-       an envelope access to an even group waits until the starts pause, and
-       the register port waits behind it. Waits of over 400 cycles were seen
-       in the player's testbench.
+       bank 0 is never free, so every envelope commit or read of an even group
+       is refused with SLVERR after its 32-cycle wait. A read that waits on a
+       busy bank also keeps a pending commit off the RAM, so that commit can
+       be refused although its own bank had free cycles. The bank schedule is
+       not part of the specification, so the model does not predict refusals.
+       The envelope tests check each refused access against the
+       specification's answer cycles themselves and give the model only the
+       accesses that were placed.
+   * - Result vector in the stop word
+     - When the stop word holds a regular close followed by the ABORTED close
+       of a window cut at its last sample, the branch unit sees only the
+       word's last close, which is ABORTED and updates nothing. The
+       specification lets the regular close update the vector. Every outcome
+       after the stop word is cancelled and START clears the vector, so no
+       port shows the difference. This was found by reading the design and is
+       not tested.
+   * - Drops under backpressure
+     - The specification leaves the latency from a close to its record open,
+       so the model cannot say which records a stall drops. Once
+       ``i_res_tready`` has been low, the tests accept any set of drops that
+       keeps one record or one counted drop per window, in window order.
    * - State near a threshold
-     - The NCO is specified to within 2 LSB, so the state of a result whose
-       projection lies within the band given in the specification cannot be
-       predicted. Tests keep their projections outside it.
+     - The NCO is specified only to within 2 LSB, so the state of a result
+       whose projection lies within the band given in the specification cannot
+       be predicted. Tests keep their projections outside it.
    * - Player arithmetic below the output tolerance
      - The DAC output is checked within the specification's 5 LSB against the
        ideal carrier, so an arithmetic fault of a few LSB in the player's sum
@@ -76,20 +66,21 @@ Weaknesses
      - Each NCO keeps a short history of frequency and phase settings so that
        commands for words after the stop word can be undone, about 500 to
        1,000 flops per NCO.
-
-Not built yet
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Item
-     - Reason
-   * - Line and branch coverage (``make coverage``)
-     - Not written yet.
-   * - Formal proofs (``make formal``)
-     - Not written yet.
-   * - Layout (``make pnr``), equivalence of the routed netlists and the
-       gate-level test from X
-     - Not written yet.
+   * - Area of the readout path
+     - The boxcar with per-sample masks and prefix sums is about twice the
+       size of the earlier two-lane boxcar, and the close buffers, the second
+       discriminator per tone and the 16-record staging add more state. The
+       small build grew from 97,886 to 125,552 registers (``make synth``).
+   * - Setup margin
+     - ``make synth`` meets the clock with 31 ps (large) and 35 ps (small) of
+       worst setup slack. Runs of the same sources have differed by up to
+       50 ps, so a small change can bring back a failing path.
+   * - Depth of the formal proofs
+     - Most proofs are bounded and run at reduced sizes to fit the CI budget,
+       and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
+       one tone and two table entries, and the result stream and result path
+       proofs see drops and long backlogs only in their cover runs.
+   * - Timebase assertion after 2^61 words
+     - The timebase asserts that ``W`` stays below the first pre-roll word
+       outside the pre-roll. A single run of 2^61 - 16 words (about 150
+       years) would break it.

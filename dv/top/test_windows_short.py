@@ -320,6 +320,9 @@ async def test_every_length_at_the_rate_bound(dut):
             if tone in (0, LAST_TONE):
                 train.add(longest)
             train.fill(40, burst_share=0.25)
+            # Add any short length that the random draw left out
+            for length in sorted(set(range(1, 17)) - set(train.lengths())):
+                train.add(length)
             program = Program.from_train(tone, train)
             program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
             program.freq_cmds.insert(0, (0, program.instructions[0].arg))
