@@ -79,23 +79,11 @@ def sources_of(entry, verilator=False):
     return args
 
 
-def cover_defines():
-    """Enable the cover groups whose design signals exist."""
-    top = (ROOT / "rtl" / "etq_top.sv").read_text()
-    timebase = (ROOT / "rtl" / "etq_timebase.sv").read_text()
-    defines = []
-    if "etq_window_cmd_t" in top:
-        defines.append("-DETQ_COVER_WINDOW_BUS")
-    if "o_preroll" in timebase:
-        defines.append("-DETQ_COVER_PREROLL")
-    return defines
-
-
 def verilator_command(entry, build_root, build):
     """Share one model among runs that compile the same sources."""
     args = sources_of(entry, verilator=True)
     if entry["top"] == "etq_top":
-        args += cover_defines() + [str(COVER)]
+        args.append(str(COVER))
     key = hashlib.sha1("\n".join([entry["top"]] + args).encode()).hexdigest()[:10]
     model = build_root / "models" / f"{entry['top']}_{key}"
     return [str(VERILATOR), str(model), str(build), entry["top"], entry["module"]] + args

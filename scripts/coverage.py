@@ -14,11 +14,11 @@ EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_FILE = ROOT / "dv" / "coverage" / "etq_cover.sv"
 TARGET = 90.0
 
-# Cover groups compiled only once their design signals exist
-PENDING_GROUPS = {
-    "ETQ_COVER_WINDOW_BUS": ["c_several_starts", "c_eight_starts"],
-    "ETQ_COVER_PREROLL": ["c_start_preroll", "c_stop_preroll"],
-}
+
+
+def cover_labels():
+    """Labels of the cover points that the checker declares."""
+    return set(re.findall(r"^\s*(c_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE))
 
 
 def parse_point(text):
@@ -202,11 +202,9 @@ def report(points, exclusions, out_dir):
     for name in missed:
         print(f"  missed  {name}")
     labels = {name.rsplit(".", 1)[-1] for name in covers}
-    for define, group in PENDING_GROUPS.items():
-        absent = [label for label in group if label not in labels]
-        if absent:
-            problems.append(f"cover points not measured, {define} not set because the design "
-                            f"lacks their signals: {', '.join(absent)}")
+    absent = sorted(cover_labels() - labels)
+    if absent:
+        problems.append(f"cover points declared but not measured: {', '.join(absent)}")
 
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")

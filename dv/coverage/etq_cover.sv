@@ -9,50 +9,48 @@ module etq_cover
     localparam int N_TONES        = N_LINES * TONES_PER_LINE,
     localparam int N_QUEUES       = N_TONES + N_DRIVE
 ) (
-    input logic                                         i_clk,
-    input logic                                         i_rst_n,
+    input logic                                                    i_clk,
+    input logic                                                    i_rst_n,
     // Register port
-    input logic                                         i_awvalid,
-    input logic                                         i_wvalid,
-    input logic                                         i_arvalid,
-    input logic                                         i_bvalid,
-    input logic                                         i_rvalid,
-    input logic                                         i_ctrl_start,
-    input logic                                         i_ctrl_stop,
+    input logic                                                    i_awvalid,
+    input logic                                                    i_wvalid,
+    input logic                                                    i_arvalid,
+    input logic                                                    i_bvalid,
+    input logic                                                    i_rvalid,
+    input logic                                                    i_ctrl_start,
+    input logic                                                    i_ctrl_stop,
     // Run state
-    input logic                                         i_running,
-    input logic                                         i_stop,
-    input logic                                         i_stopping,
-    input logic                                         i_idle,
-    input logic                                         i_start_held,
+    input logic                                                    i_running,
+    input logic                                                    i_stop,
+    input logic                                                    i_stopping,
+    input logic                                                    i_idle,
+    input logic                                                    i_start_held,
+    input logic                                                    i_preroll,
     // Queues and commands
-    input logic                                         i_push_valid,
-    input logic            [QUEUE_IDX_W-1:0]            i_push_queue,
-    input etq_instr_t                                   i_push_instr,
-`ifdef ETQ_COVER_WINDOW_BUS
-    input etq_window_cmd_t [    N_TONES-1:0]            i_window_cmd,
-`else
-    input etq_cmd_t        [    N_TONES-1:0]            i_window_cmd,
-`endif
-    input etq_cmd_t        [    N_TONES-1:0]            i_tone_freq_cmd,
-    input etq_cmd_t        [    N_TONES-1:0]            i_tone_phase_cmd,
-    input etq_cmd_t        [    N_DRIVE-1:0]            i_play_cmd,
-    input etq_cmd_t        [    N_DRIVE-1:0]            i_drive_freq_cmd,
-    input etq_cmd_t        [    N_DRIVE-1:0]            i_drive_phase_cmd,
-    input etq_wait_cmd_t   [    N_DRIVE-1:0]            i_wait_cmd,
-    input logic            [   N_QUEUES-1:0]            i_late,
-    input logic            [   N_QUEUES-1:0]            i_illegal,
+    input logic                                                    i_push_valid,
+    input logic            [QUEUE_IDX_W-1:0]                       i_push_queue,
+    input etq_instr_t                                              i_push_instr,
+    input etq_window_cmd_t [    N_TONES-1:0]                       i_window_cmd,
+    input etq_cmd_t        [    N_TONES-1:0]                       i_tone_freq_cmd,
+    input etq_cmd_t        [    N_TONES-1:0]                       i_tone_phase_cmd,
+    input etq_cmd_t        [    N_DRIVE-1:0]                       i_play_cmd,
+    input etq_cmd_t        [    N_DRIVE-1:0]                       i_drive_freq_cmd,
+    input etq_cmd_t        [    N_DRIVE-1:0]                       i_drive_phase_cmd,
+    input etq_wait_cmd_t   [    N_DRIVE-1:0]                       i_wait_cmd,
+    input logic            [   N_QUEUES-1:0]                       i_late,
+    input logic            [   N_QUEUES-1:0]                       i_illegal,
     // Branch and players
-    input etq_outcome_t    [    N_DRIVE-1:0]            i_outcome,
-    input etq_start_t      [    N_DRIVE-1:0]            i_fb_start,
-    input logic            [    N_DRIVE-1:0]            i_branch_collision,
-    input logic            [    N_DRIVE-1:0]            i_player_collision,
-    input logic                                         i_dac_active,
+    input etq_outcome_t    [    N_DRIVE-1:0]                       i_outcome,
+    input etq_start_t      [    N_DRIVE-1:0]                       i_fb_start,
+    input logic            [    N_DRIVE-1:0]                       i_branch_collision,
+    input logic            [    N_DRIVE-1:0]                       i_player_collision,
+    input logic                                                    i_dac_active,
     // Results and stream
-    input etq_result_t     [    N_TONES-1:0][LANES-1:0] i_result,
-    input logic            [    N_TONES-1:0]            i_overlap,
-    input logic                                         i_res_tvalid,
-    input logic                                         i_res_tready
+    input etq_result_t     [    N_TONES-1:0]                       i_fixed,
+    input etq_result_t     [    N_TONES-1:0]                       i_record,
+    input logic            [    N_TONES-1:0][SAMPLES_PER_WORD-1:0] i_overlap,
+    input logic                                                    i_res_tvalid,
+    input logic                                                    i_res_tready
 );
 
   // Outcome and skip classes
@@ -125,7 +123,6 @@ module etq_cover
     aborted          = 1'b0;
     truncated_result = 1'b0;
     for (int t = 0; t < N_TONES; t++) begin
-`ifdef ETQ_COVER_WINDOW_BUS
       window_valid[t]  = |i_window_cmd[t].start;
       window_at_offset = window_at_offset | i_window_cmd[t].start;
       several_starts   = several_starts || ($countones(i_window_cmd[t].start) >= 2);
@@ -137,19 +134,8 @@ module etq_cover
           end
         end
       end
-`else
-      window_valid[t] = i_window_cmd[t].valid;
-      if (i_window_cmd[t].valid) begin
-        window_at_offset[i_window_cmd[t].offset] = 1'b1;
-        for (int n = 0; n < LENGTHS; n++) begin
-          if (i_window_cmd[t].arg[WINDOW_LEN_W-1:0] == LENGTH_LIST[n]) window_of_length[n] = 1'b1;
-        end
-      end
-`endif
-      for (int l = 0; l < LANES; l++) begin
-        aborted = aborted || (i_result[t][l].valid && i_result[t][l].aborted);
-        truncated_result = truncated_result || (i_result[t][l].valid && i_result[t][l].truncated);
-      end
+      aborted = aborted || (i_record[t].valid && i_record[t].aborted);
+      truncated_result = truncated_result || (i_record[t].valid && i_record[t].truncated);
     end
   end
 
@@ -329,6 +315,28 @@ module etq_cover
     assign drive_waiting[d] = u_sequencer.g_drive[d].u_queue.waiting_r;
   end
 
+  // Collect the result paths of each tone. A close waits when another sits ahead of it in the
+  // cells, the serial path is busy while it holds closes or records of an earlier word, and a
+  // last close's decision waits while serial records that are not its marker leave.
+  logic [N_TONES-1:0] close_waiting;
+  logic [N_TONES-1:0] serial_busy_at_fixed;
+  logic [N_TONES-1:0] last_behind_serial;
+
+  for (genvar line = 0; line < N_LINES; line++) begin : g_line_results
+    for (genvar t = 0; t < TONES_PER_LINE; t++) begin : g_tone
+      localparam int TONE = line * TONES_PER_LINE + t;
+      assign close_waiting[TONE] =
+          g_line[line].u_line.g_tone[t].u_results.u_close_buffer.count_r >= 2;
+      assign serial_busy_at_fixed[TONE] = g_line[line].u_line.g_tone[t].u_results.fixed.valid &&
+          (g_line[line].u_line.g_tone[t].u_results.queued.valid ||
+           (g_line[line].u_line.g_tone[t].u_results.u_close_buffer.count_r != '0));
+      assign last_behind_serial[TONE] =
+          (g_line[line].u_line.g_tone[t].u_results.decision_count_r != '0) &&
+          g_line[line].u_line.g_tone[t].u_results.serial.valid &&
+          !g_line[line].u_line.g_tone[t].u_results.decision_pop;
+    end
+  end
+
   logic stream_stall;
   assign stream_stall = i_res_tvalid && !i_res_tready;
 
@@ -491,22 +499,31 @@ module etq_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     u_regs.ctrl_write && u_regs.write_data[0] && u_regs.write_data[1]);
 
-`ifdef ETQ_COVER_WINDOW_BUS
-  // Pending integration: several window starts of one tone in one word, on the window start
-  // bus of the interface contract (etq_window_cmd_t)
+  // Several window starts of one tone in one word
   c_several_starts :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) several_starts);
   c_eight_starts :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) eight_starts);
-`endif
 
-`ifdef ETQ_COVER_PREROLL
-  // Pending integration: START and STOP in the pre-roll, named on the timebase contract
+  // START and STOP in the pre-roll
   c_start_preroll :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && u_timebase.o_preroll);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_start && i_preroll);
   c_stop_preroll :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && u_timebase.o_preroll);
-`endif
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_stop && i_preroll);
+
+  // Result paths of each tone
+  c_close_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |close_waiting);
+  c_serial_busy_at_fixed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |serial_busy_at_fixed);
+  c_last_behind_serial :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |last_behind_serial);
+
+  // Envelope accesses refused after their wait
+  c_env_write_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_regs.write_refused);
+  c_env_read_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_regs.read_refused);
 
 endmodule
 
@@ -529,10 +546,11 @@ bind etq_top etq_cover #(
     .i_stopping        (stopping),
     .i_idle            (idle),
     .i_start_held      (start_held),
+    .i_preroll         (preroll),
     .i_push_valid      (push_valid),
     .i_push_queue      (push_queue),
     .i_push_instr      (push_instr),
-    .i_window_cmd      (window_cmd),
+    .i_window_cmd      (window_starts),
     .i_tone_freq_cmd   (tone_freq_cmd),
     .i_tone_phase_cmd  (tone_phase_cmd),
     .i_play_cmd        (play_cmd),
@@ -546,7 +564,8 @@ bind etq_top etq_cover #(
     .i_branch_collision(branch_collision),
     .i_player_collision(player_collision),
     .i_dac_active      (dac_tdata != '0),
-    .i_result          (result),
+    .i_fixed           (fixed),
+    .i_record          (record),
     .i_overlap         (overlap),
     .i_res_tvalid      (res_tvalid),
     .i_res_tready      (i_res_tready)
