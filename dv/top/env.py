@@ -4,6 +4,7 @@ import json
 import warnings
 
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 from pyuvm import uvm_build_phase, uvm_connect_phase, uvm_env, uvm_monitor, uvm_run_phase
 
@@ -271,7 +272,9 @@ class TopEnv:
     # Bring the block out of reset
     async def start(self):
         dut = self.dut
-        dut.i_rst_n.value = 0
+        # Write reset at once, not at the end of the step. Under a random start the clock's
+        # first edge at time 0 would otherwise sample i_rst_n at its random value.
+        dut.i_rst_n.value = Immediate(0)
         self.uvm.adc.driver.idle()
         self.uvm.dac.driver.idle()
         if self.own_phases:
