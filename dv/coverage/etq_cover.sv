@@ -270,6 +270,7 @@ module etq_cover
   logic [N_DRIVE-1:0] fb_decoded_r;
   logic [N_DRIVE-1:0][PHASES-1:0] drive_phase;
   logic [PHASES-1:0] fb_phase;
+  logic [N_DRIVE-1:0] play_early;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < N_DRIVE; c++) fb_decoded_r[c] <= i_fb_start[c].valid;
@@ -293,6 +294,7 @@ module etq_cover
           !g_drive[c].u_player.early_read && !g_drive[c].u_player.starting_valid_r;
       drive_phase[c][PHASE_LAST_WORD] = start && reading && !more;
       drive_phase[c][PHASE_BACK_TO_BACK] = start && g_drive[c].u_player.starting_valid_r;
+      play_early[c] = !fb_decoded_r[c] && g_drive[c].u_player.early_read;
     end
   end
 
@@ -441,11 +443,18 @@ module etq_cover
   c_collision_play :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |i_player_collision);
 
-  // Feedback starts against the running pulse
+  // Feedback starts against the running pulse. The early read slot takes only a start whose
+  // offset lies above the running pulse's, and a feedback start always has offset 0, so that
+  // phase has no feedback point. A PLAY start covers the slot instead.
   for (genvar p = 0; p < PHASES; p++) begin : g_fb_phase
-    c_feedback_phase :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) fb_phase[p]);
+    if (p != PHASE_EARLY) begin : g_reachable
+      c_feedback_phase :
+      cover property (@(posedge i_clk) disable iff (!i_rst_n) fb_phase[p]);
+    end
   end
+
+  c_play_early_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |play_early);
 
   // Stream stall at a branch decision
   c_stall_at_outcome :
