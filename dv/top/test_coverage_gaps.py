@@ -1,7 +1,7 @@
 """Scenarios that reach the rarer branches and cover points."""
 
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from base_test import TopSequence, TopTest
 from env import _int, verify
@@ -149,15 +149,17 @@ class TwoSetFreqsOneWordSequence(TopSequence):
         bench.tone_extra[tone] += [(8 * 50 + 1, rm.set_freq(8 * 50 + 1, TONE_FREQ)),
                                    (8 * 50 + 4, rm.set_freq(8 * 50 + 4, rm.freq_word(0.125)))]
         bench.window(tone, 8 * 52 + 2, 16, state=1)
+        bench.tone_extra[tone + 1] += [(8 * 60 + 3, rm.window(8 * 60 + 3, 8)), (8 * 60 + 3, rm.window(8 * 60 + 3, 12))]
         env, prediction = await run_program(self, bench, "two_set_freqs_one_word")
         illegal = counter_of(prediction, rm.COUNT_ILLEGAL)
         env.log.info(f"model ILLEGAL count {illegal}")
-        assert illegal == 1
+        assert illegal == 2
 
 
 @pyuvm.test()
 class two_set_freqs_one_word(TopTest):
-    """Two SET_FREQs of one tone queue for one word: the second is dropped with ILLEGAL."""
+    """Two SET_FREQs of one tone queue for one word, and two WINDOWs of another tone on
+    one sample: the second of each pair is dropped with ILLEGAL."""
 
     sequence = TwoSetFreqsOneWordSequence
 
@@ -211,7 +213,8 @@ class StartWhileStartHeldSequence(TopSequence):
             writes = setup(rng, [LAST_CHANNEL], [0])
             writes += push_instr(queue, rm.play(8 * 30 + 2, 1))
             await env.write_burst(writes)
-            await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            # Write START again during the pre-roll of the run that the first one starts
+            await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_START), (H.ETQ_CTRL, H.ETQ_CTRL_START)])
             await env.until_word(40)
             await env.write_burst([(H.ETQ_CTRL, H.ETQ_CTRL_STOP), (H.ETQ_CTRL, H.ETQ_CTRL_START),
                                    (H.ETQ_CTRL, H.ETQ_CTRL_START)])
@@ -232,8 +235,8 @@ async def write_then_play(env, queue):
 
 @pyuvm.test()
 class start_while_start_held(TopTest):
-    """START written twice while a STOP drains: the second START finds the first held,
-    and exactly one run follows the drain."""
+    """START written again in the pre-roll, and twice while a STOP drains: the second
+    START of the drain finds the first held, and exactly one run follows the drain."""
 
     sequence = StartWhileStartHeldSequence
 
@@ -330,12 +333,26 @@ class ResetsAloneSequence(TopSequence):
                     taken[kind] = env.cycle
                     await env.reset(cycles=6, release=release)
                 else:
+                    # Reset in the cycle that offers the access's response
                     await env.until_word(60)
                     await RisingEdge(dut.i_clk)
                     if kind == "write":
                         offer(dut, write=(H.ETQ_IRQ_ENABLE, 0x1FF))
                     else:
                         offer(dut, read=H.ETQ_STATUS)
+                    response = "o_s_axil_bvalid" if kind == "write" else "o_s_axil_rvalid"
+                    for _ in range(40):
+                        await FallingEdge(dut.i_clk)
+                        if _int(getattr(dut, response)) == 1:
+                            break
+                        handshake = (_int(dut.o_s_axil_awready) == 1 and _int(dut.o_s_axil_wready) == 1
+                                     if kind == "write" else _int(dut.o_s_axil_arready) == 1)
+                        if handshake:
+                            await RisingEdge(dut.i_clk)
+                            dut.i_s_axil_awvalid.value = 0
+                            dut.i_s_axil_wvalid.value = 0
+                            dut.i_s_axil_arvalid.value = 0
+                    assert _int(getattr(dut, response)) == 1, f"no {kind} response offered"
                     taken[kind] = env.cycle
                     await env.reset(cycles=6, release=release)
                 env.log.info(f"reset {kind}: asserted after cycle {taken[kind]}, released in {env.reset_release}")
@@ -355,8 +372,8 @@ class ResetsAloneSequence(TopSequence):
 
 @pyuvm.test()
 class resets_alone(TopTest):
-    """Three resets, one while a pulse plays, one while a write is offered and one while
-    a read is offered, each released with a write and a read offered in the first cycle
+    """Three resets, one while a pulse plays, one while a write response is offered and
+    one while a read response is offered, each released with a write and a read offered in the first cycle
     after it. Each epoch and the run after the last reset match the model."""
 
     sequence = ResetsAloneSequence
