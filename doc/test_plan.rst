@@ -46,6 +46,9 @@ What is checked
      - ``top_random_*``, ``top_feedback_random_*``
    * - Random initial state of every flop
      - The ``*_rinit`` entries
+   * - Rare handshakes, resets and queue rules that the other tests leave
+       out
+     - ``top_coverage_gaps_*``
 
 The corner cases named by the requirements are covered by
 ``test_one_sample_window_on_sample_7``, ``test_two_tones_same_frequency``,
@@ -80,10 +83,11 @@ uncovered lines and branches are written to
 
 CI runs ``make coverage`` after ``make mutants`` with about ten minutes for
 this step on eight cores. ``dv/coverage/runs.txt`` lists the entries that it
-runs: every top-level entry except the random-start entries (``*_rinit``),
-and the pulse player and two-tone readout bench entries, which reach the
-player's output saturation and the discriminator's shift limit that no
-top-level test reaches. Verilator counts the combinational branches that it
+runs: every top-level entry except the random-start entries (``*_rinit``) and
+the small build's short-window entries, which are left out for time (their
+coverage was not measured apart), and the pulse player and two-tone
+readout bench entries, which reach the player's output saturation and the
+discriminator's shift limit that no top-level test reaches. Verilator counts the combinational branches that it
 evaluates on a random state before reset takes effect, so the random-start
 runs would count branches that the design never takes. The other unit
 entries add no line, branch or cover point and would need seven more models.
@@ -108,6 +112,9 @@ for example ``g_window_offset[3].c_window_offset``.
      - Reached when
    * - ``g_window_offset[o].c_window_offset``
      - A window starts on offset ``o``, for each of the eight offsets
+   * - ``c_several_starts``, ``c_eight_starts``
+     - A tone starts two or more windows in one word, and a window on every
+       sample of one word
    * - ``g_window_length[n].c_window_length``
      - A window of 1, 7, 8, 9 or 65,536 samples starts (``n`` = 0 to 4)
    * - ``c_window_truncated``, ``c_window_aborted``
@@ -141,12 +148,17 @@ for example ``g_window_offset[3].c_window_offset``.
    * - ``c_collision_arms``, ``c_collision_play``
      - Two taken arms start one channel on one word, and a feedback start
        meets a PLAY of the channel's own queue
-   * - ``g_fb_phase[p].c_feedback_phase``
+   * - ``g_fb_phase[p].g_reachable.c_feedback_phase``
      - A feedback start reaches a player with no pulse running, with the
-       running pulse on bank 0, with the running pulse on bank 1 so that
-       word 0 takes the early read slot, on bank 1 with the new start
-       covering the rest of the word, in the last word of the running pulse,
-       and one word after another start (``p`` = 0 to 5)
+       running pulse on bank 0, on bank 1 with the new start covering the
+       rest of the word, in the last word of the running pulse, and one word
+       after another start (``p`` = 0, 1, 3, 4, 5)
+   * - ``c_play_early_slot``
+     - A PLAY start reads its word 0 in the early read slot, because the
+       running pulse takes bank 0 in the normal slot. Phase 2 of the group
+       above has no point, because the slot takes only a start whose offset
+       lies above the running pulse's, and a feedback start is always on
+       sample 0 of its word.
    * - ``c_stall_at_outcome``, ``c_stall_at_satisfy``
      - The result stream is stalled in the cycle in which an arm is
        satisfied, and in the hand-off cycle of an outcome
@@ -163,46 +175,33 @@ for example ``g_window_offset[3].c_window_offset``.
        both. The stop cycle has no point, because the register port accepts
        a write every second cycle at most and no CTRL write after a STOP can
        reach the timebase in it.
-
-Points that wait for the windowing change
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-Two groups of ``etq_cover.sv`` name signals that the design has only once
-several window starts per word and the pre-roll are built. They are written
-against the command contract of the microarchitecture guide (the window start
-bus ``etq_window_cmd_t`` with one ``start`` bit per sample) and the timebase's
-``o_preroll``. ``dv/run_tests.py`` compiles each group only when those
-signals are found in ``rtl/etq_top.sv`` and ``rtl/etq_timebase.sv``. With the
-window start bus, the window points above are taken from that bus, which the
-checker expects under the name ``window_cmd`` in ``etq_top`` as today.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 38 62
-
-   * - Cover point
-     - Reached when
-   * - ``c_several_starts``
-     - A tone starts two or more windows in one word
-   * - ``c_eight_starts``
-     - A tone starts a window on every sample of one word
    * - ``c_start_preroll``, ``c_stop_preroll``
      - START and STOP arrive during the pre-roll
-
-Until then these points are reported as not measured, which fails
-``make coverage``.
+   * - ``c_close_waiting``
+     - A close waits in a tone's close buffer behind another close
+   * - ``c_serial_busy_at_fixed``
+     - A tone's fixed path delivers its result while the serial path still
+       holds closes of an earlier word or is reading one out
+   * - ``c_last_behind_serial``
+     - The decision of a word's last close waits while serial records ahead
+       of its own record leave
+   * - ``c_env_write_refused``, ``c_env_read_refused``
+     - An envelope write and an envelope read are refused with SLVERR after
+       32 cycles
 
 Results
 -------
 
-These figures were measured with ``make coverage COVERAGE_JOBS=2`` on the
-current design. All 50 runs passed on Verilator (165 test cases, and the
-listed known failure ``test_short_windows_in_one_word`` in both builds). The
-runs took 2,385 s in all on a shared machine. The two top-level models took
-217 s and 91 s to compile with two jobs, and the player and readout models
-112 s and 116 s with one. Eight cores should therefore need about 9 minutes
-for the step, about 4 for the models, which are built side by side, and 5 for
-the runs. That time was not measured.
+These figures were measured with ``make coverage COVERAGE_JOBS=3`` on the
+integrated design, in 30 min 51 s of wall time on a shared machine of eight
+cores, 195 s of it for the large top-level model. The models were built one
+after another, since three jobs give one build worker. The ten-minute budget
+on eight cores was not measured. Of the 58 runs, 195 test cases passed and 20
+failed, and 2 were listed known failures. The failed cases are in
+``top_control_errors_a_*``, ``top_control_modes_*``, ``top_control_reset_*``,
+``top_envelope_access_*`` and ``top_readout_*``, and the small build's entries
+of these fail the same cases on the simulator. They are not yet listed in
+``dv/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -212,43 +211,35 @@ the runs. That time was not measured.
      - Result
      - Target
    * - Lines of ``rtl/*.sv``
-     - 1,077 of 1,077 (100.0%)
+     - 1,286 of 1,286 (100.0%)
      - 90%
    * - Branches of ``rtl/*.sv``
-     - 353 of 357 (98.9%)
+     - 435 of 435 (100.0%)
      - 90%
    * - Cover points
-     - 156 of 164 hit, 4 not measured
+     - 169 of 173 hit
      - All
 
-The target fails on the cover points. The uncovered branches and the missed
-points are:
+The target fails on the cover points. The missed points and what reaches them
+are:
 
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
    * - Item
-     - What no test does
-   * - ``etq_regs_axi.sv``, the held AW and W halves (two branches)
-     - Offer a write address and its data in different cycles
-   * - ``etq_regs_env.sv``, an envelope write or read not accepted at once
-       (two branches)
-     - Access the envelope window while playback holds the bank
-   * - ``c_reset_playing``, ``c_reset_write``, ``c_reset_read``
-     - Assert reset while a pulse plays, or during a register write or read
-   * - ``c_start_held_again``
-     - Write START while a START is already held
-   * - ``g_duplicate[2].g_tone_kind.c_duplicate_tone``
-     - Give a tone queue two SET_FREQs for one word
-   * - ``g_entry[60].c_entry_wins``
-     - Let table entry 60 win
-   * - ``g_fb_phase[2].c_feedback_phase``
-     - Start a feedback pulse at the top level while the running pulse takes
-       bank 0 in the normal slot, so that word 0 uses the early read slot
-   * - ``g_outcome[2].g_skip[3].c_outcome_skip``
-     - Time out a WAIT_BRANCH whose skip is 3 or more
-   * - ``c_several_starts``, ``c_eight_starts``, ``c_start_preroll``,
-       ``c_stop_preroll``
-     - Not measured, because the design does not yet have the window start
-       bus and the pre-roll
+     - What reaches it
+   * - ``c_reset_write``, ``c_reset_read``
+     - Reset while the write or read response is offered. The register
+       master drops its valids when reset is asserted, so a valid held into
+       reset is never seen.
+   * - ``c_start_preroll``
+     - START written again during the pre-roll
+   * - ``g_duplicate[1].g_tone_kind.c_duplicate_tone``
+     - A second WINDOW of a tone on one sample
+
+``top_coverage_gaps_*`` was changed to do each of these after the full run.
+Its two entries were then rerun alone on Verilator into the same run folder
+(all 16 cases passed), and ``scripts/coverage.py`` over the 58 runs gave 1,286
+of 1,286 lines, 435 of 435 branches and 173 of 173 cover points, a pass. A
+full ``make coverage`` with the changed tests has not been run.
