@@ -117,9 +117,9 @@ def forget_refused(env, refused_writes, refused_reads):
     """Take refused accesses out of the record given to the model, since they have no effect."""
     keep = [index for index, write in enumerate(env.writes)
             if not (is_commit(write[1]) and write[0] in refused_writes)]
-    env.writes = [env.writes[index] for index in keep]
-    env.write_resps = [env.write_resps[index] for index in keep]
-    env.reads = [r for r in env.reads if not (env_index(r[2]) is not None and r[0] in refused_reads)]
+    env.writes[:] = [env.writes[index] for index in keep]
+    env.write_resps[:] = [env.write_resps[index] for index in keep]
+    env.reads[:] = [r for r in env.reads if not (env_index(r[2]) is not None and r[0] in refused_reads)]
 
 
 class Groups:
