@@ -21,6 +21,20 @@ Not built yet
        gate-level test from X
      - Not written yet. The design had to reach its final windowing and
        timing first, which ``make synth`` now shows for both builds.
+   * - Tests not yet on pyuvm
+     - ``test_windows_short``, ``test_preroll`` and ``test_envelope_access``
+       at the top level, and the unit testbenches of the branch unit, the
+       pulse player, the readout line, the result paths, the result stream
+       and the sequencer, are still plain cocotb tests. The top-level ones
+       run through the ``TopEnv`` facade over the pyuvm environment, so they
+       use its agents, monitors and predictor, but their stimulus is not yet
+       held in sequences.
+   * - Arm and queue rules in simulation
+     - The formal checkers of arms against outcomes (``etq_arm_rules``) and
+       of pushes against deliveries (``etq_queue_rules``) rely on
+       assumptions that hold only in their proofs (a constant branch table,
+       pushes tagged with their number), so they are not bound into the
+       top-level simulations. The other four checkers are.
 
 Weaknesses
 ----------
