@@ -2,9 +2,11 @@
 envelope accesses in the first cycle after reset."""
 
 import cocotb
+import pyuvm
 from cocotb.triggers import RisingEdge
 
-from env import TopEnv, _int
+from base_test import TopSequence, TopTest
+from env import _int
 from model import regmap as rm
 from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, read_many, rng_for,
                               smooth_envelope, write_many)
@@ -192,188 +194,208 @@ async def finish(env, watch, name, failures):
     return prediction, refused
 
 
-@cocotb.test()
-async def stop_behind_envelope_commit(dut):
+class StopBehindEnvelopeCommitSequence(TopSequence):
+    async def body(self):
+        dut = self.dut
+        rng = rng_for(71)
+        env = self.bench()
+        await env.start()
+        watch = ResponseWatch(env)
+        channel = 0
+        groups = Groups()
+        failures = []
+
+        async def steps():
+            await write_many(env, load(rng, [channel], groups))
+            await write_many(env, dense_program(channel, lambda k: (3 * k) % 8))
+            await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(DENSE_FIRST + 40)
+
+            # Stage a bank 0 group, then commit it with a STOP right behind
+            group = REWRITTEN[0]
+            samples = smooth_envelope(rng, 8)
+            await write_many(env, envelope_writes(channel, samples[:7], first=8 * group))
+            await RisingEdge(dut.i_clk)
+            commit, stop = await env.write_burst(
+                [(H.ETQ_ENV(channel, 8 * group + 7), H.ETQ_ENV_SAMPLE(*samples[7])), (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+            resp = env.write_resps[-2][1]
+            if resp == rm.RESP_OKAY:
+                groups.set(channel, 8 * group, samples)
+            env.log.info(f"commit accepted in cycle {commit}, answered {resp}, STOP accepted in cycle {stop}"
+                         f" ({stop - commit} cycles later)")
+            if stop - commit > COMMIT_LAST + 1:
+                failures.append(f"STOP accepted {stop - commit} cycles after the commit, bound {COMMIT_LAST + 1}")
+            if resp != rm.RESP_SLVERR:
+                env.log.info("the commit found a free cycle in spite of the starts on every word")
+
+            # Read the group back once idle, then play it in a second run
+            await env.cycles(80)
+            await groups.read(env, [(channel, 8 * group + k) for k in range(8)], failures)
+            await write_many(env, spare_program(channel, 30) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(60)
+            prediction, (refused_writes, _) = await finish(env, watch, "stop_behind_envelope_commit", failures)
+            assert len(prediction.runs) == 2
+            env.log.info(f"stop: {len(refused_writes)} commit refused, the second run played the group as held")
+
+        await env.run(steps(), max_cycles=30000)
+
+
+@pyuvm.test()
+class stop_behind_envelope_commit(TopTest):
     """A STOP offered while an envelope commit waits on a bank that starts on every word
     hold busy is accepted within the bound, and the commit ends as specified."""
-    rng = rng_for(71)
-    env = TopEnv(dut, BUILD)
-    await env.start()
-    watch = ResponseWatch(env)
-    channel = 0
-    groups = Groups()
-    failures = []
 
-    async def body():
-        await write_many(env, load(rng, [channel], groups))
-        await write_many(env, dense_program(channel, lambda k: (3 * k) % 8))
-        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(DENSE_FIRST + 40)
-
-        # Stage a bank 0 group, then commit it with a STOP right behind
-        group = REWRITTEN[0]
-        samples = smooth_envelope(rng, 8)
-        await write_many(env, envelope_writes(channel, samples[:7], first=8 * group))
-        await RisingEdge(dut.i_clk)
-        commit, stop = await env.write_burst(
-            [(H.ETQ_ENV(channel, 8 * group + 7), H.ETQ_ENV_SAMPLE(*samples[7])), (H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
-        resp = env.write_resps[-2][1]
-        if resp == rm.RESP_OKAY:
-            groups.set(channel, 8 * group, samples)
-        env.log.info(f"commit accepted in cycle {commit}, answered {resp}, STOP accepted in cycle {stop}"
-                     f" ({stop - commit} cycles later)")
-        if stop - commit > COMMIT_LAST + 1:
-            failures.append(f"STOP accepted {stop - commit} cycles after the commit, bound {COMMIT_LAST + 1}")
-        if resp != rm.RESP_SLVERR:
-            env.log.info("the commit found a free cycle in spite of the starts on every word")
-
-        # Read the group back once idle, then play it in a second run
-        await env.cycles(80)
-        await groups.read(env, [(channel, 8 * group + k) for k in range(8)], failures)
-        await write_many(env, spare_program(channel, 30) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(60)
-        prediction, (refused_writes, _) = await finish(env, watch, "stop_behind_envelope_commit", failures)
-        assert len(prediction.runs) == 2
-        env.log.info(f"stop: {len(refused_writes)} commit refused, the second run played the group as held")
-
-    await env.run(body(), max_cycles=30000)
+    sequence = StopBehindEnvelopeCommitSequence
 
 
-@cocotb.test()
-async def envelope_access_dense(dut):
+class EnvelopeAccessDenseSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(72)
+        env = self.bench()
+        await env.start()
+        watch = ResponseWatch(env)
+        channels = [0, 1]
+        groups = Groups()
+        failures = []
+
+        async def steps():
+            await write_many(env, load(rng, channels, groups))
+            # Channel 0 steps its offsets so that both banks are taken at times, channel 1 keeps offset 0
+            await write_many(env, dense_program(0, lambda k: (3 * k) % 8))
+            await write_many(env, dense_program(1, lambda k: 0))
+            await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(DENSE_FIRST)
+
+            # Rewrite a bank 0 and a bank 1 group of channel 0 and a bank 1 group of channel 1,
+            # each read back at once
+            for channel, group in ((0, REWRITTEN[0]), (0, REWRITTEN[1]), (1, REWRITTEN[1])):
+                await groups.commit(env, channel, group, smooth_envelope(rng, 8))
+                await groups.read(env, [(channel, 8 * group + 2)], failures)
+
+            # Queue a STATUS read behind an envelope read of a bank 0 group
+            await read_many(env, [H.ETQ_ENV(0, 8 * REWRITTEN[0] + 1), H.ETQ_STATUS])
+            (env_first, _, _, _, env_resp), (status_first, _, _, _, _) = env.reads[-2:]
+            env.log.info(f"envelope read accepted in cycle {env_first} answered {env_resp},"
+                         f" STATUS read behind it accepted in cycle {status_first}")
+            if status_first - env_first > READ_LAST + 1:
+                failures.append(f"STATUS read accepted {status_first - env_first} cycles after the envelope read,"
+                                f" bound {READ_LAST + 1}")
+
+            # Commit a bank 0 group of channel 0 while two reads wait, the second in the same group.
+            # That read may see the old or the new group, so it is checked only against the model.
+            group = REWRITTEN[2]
+            samples = smooth_envelope(rng, 7) + [(1000, -1000)]
+            await write_many(env, envelope_writes(0, samples[:7], first=8 * group))
+            read = cocotb.start_soon(groups.read(env, [(1, 8 * group + 13)], failures))
+            later = cocotb.start_soon(read_many(env, [H.ETQ_ENV(0, 8 * group)]))
+            await write_many(env, envelope_writes(0, samples[7:], first=8 * group + 7))
+            if env.write_resps[-1][1] == rm.RESP_OKAY:
+                groups.set(0, 8 * group, samples)
+            await read
+            await later
+            word = env.timebase.word(env.cycle)
+            env.log.info(f"accesses done by word {word}, dense playback ends at word {DENSE_FIRST + DENSE_WORDS}")
+            if word >= DENSE_FIRST + DENSE_WORDS:
+                failures.append(f"accesses ran past the dense playback, to word {word}")
+
+            # Stop, read every rewritten group back and play it
+            await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+            await env.cycles(80)
+            for channel in channels:
+                await groups.read(env, [(channel, 8 * g + k) for g in REWRITTEN for k in (0, 7)], failures)
+            await write_many(env, spare_program(0, 30) + spare_program(1, 40) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(70)
+            prediction, (refused_writes, refused_reads) = await finish(env, watch, "envelope_access_dense", failures)
+            env.log.info(f"dense: {len(refused_writes)} commits and {len(refused_reads)} reads refused")
+            assert refused_writes or refused_reads, "dense: nothing was refused, so the stimulus misses its purpose"
+
+        await env.run(steps(), max_cycles=40000)
+
+
+@pyuvm.test()
+class envelope_access_dense(TopTest):
     """Envelope commits and reads on two channels that start a pulse on every word, alone
     and at once: each is answered within its bound, as placed or refused, and a refused
     commit leaves the group as it was."""
-    rng = rng_for(72)
-    env = TopEnv(dut, BUILD)
-    await env.start()
-    watch = ResponseWatch(env)
-    channels = [0, 1]
-    groups = Groups()
-    failures = []
 
-    async def body():
-        await write_many(env, load(rng, channels, groups))
-        # Channel 0 steps its offsets so that both banks are taken at times, channel 1 keeps offset 0
-        await write_many(env, dense_program(0, lambda k: (3 * k) % 8))
-        await write_many(env, dense_program(1, lambda k: 0))
-        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(DENSE_FIRST)
-
-        # Rewrite a bank 0 and a bank 1 group of channel 0 and a bank 1 group of channel 1,
-        # each read back at once
-        for channel, group in ((0, REWRITTEN[0]), (0, REWRITTEN[1]), (1, REWRITTEN[1])):
-            await groups.commit(env, channel, group, smooth_envelope(rng, 8))
-            await groups.read(env, [(channel, 8 * group + 2)], failures)
-
-        # Queue a STATUS read behind an envelope read of a bank 0 group
-        await read_many(env, [H.ETQ_ENV(0, 8 * REWRITTEN[0] + 1), H.ETQ_STATUS])
-        (env_first, _, _, _, env_resp), (status_first, _, _, _, _) = env.reads[-2:]
-        env.log.info(f"envelope read accepted in cycle {env_first} answered {env_resp},"
-                     f" STATUS read behind it accepted in cycle {status_first}")
-        if status_first - env_first > READ_LAST + 1:
-            failures.append(f"STATUS read accepted {status_first - env_first} cycles after the envelope read,"
-                            f" bound {READ_LAST + 1}")
-
-        # Commit a bank 0 group of channel 0 while two reads wait, the second in the same group.
-        # That read may see the old or the new group, so it is checked only against the model.
-        group = REWRITTEN[2]
-        samples = smooth_envelope(rng, 7) + [(1000, -1000)]
-        await write_many(env, envelope_writes(0, samples[:7], first=8 * group))
-        read = cocotb.start_soon(groups.read(env, [(1, 8 * group + 13)], failures))
-        later = cocotb.start_soon(read_many(env, [H.ETQ_ENV(0, 8 * group)]))
-        await write_many(env, envelope_writes(0, samples[7:], first=8 * group + 7))
-        if env.write_resps[-1][1] == rm.RESP_OKAY:
-            groups.set(0, 8 * group, samples)
-        await read
-        await later
-        word = env.timebase.word(env.cycle)
-        env.log.info(f"accesses done by word {word}, dense playback ends at word {DENSE_FIRST + DENSE_WORDS}")
-        if word >= DENSE_FIRST + DENSE_WORDS:
-            failures.append(f"accesses ran past the dense playback, to word {word}")
-
-        # Stop, read every rewritten group back and play it
-        await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
-        await env.cycles(80)
-        for channel in channels:
-            await groups.read(env, [(channel, 8 * g + k) for g in REWRITTEN for k in (0, 7)], failures)
-        await write_many(env, spare_program(0, 30) + spare_program(1, 40) + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
-        await env.until_word(70)
-        prediction, (refused_writes, refused_reads) = await finish(env, watch, "envelope_access_dense", failures)
-        env.log.info(f"dense: {len(refused_writes)} commits and {len(refused_reads)} reads refused")
-        assert refused_writes or refused_reads, "dense: nothing was refused, so the stimulus misses its purpose"
-
-    await env.run(body(), max_cycles=40000)
+    sequence = EnvelopeAccessDenseSequence
 
 
-@cocotb.test()
-async def envelope_first_cycle_after_reset(dut):
+class EnvelopeFirstCycleAfterResetSequence(TopSequence):
+    async def body(self):
+        dut = self.dut
+        rng = rng_for(73)
+        env = self.bench()
+        await env.start()
+        watch = ResponseWatch(env)
+        channel = BUILD.n_drive - 1
+        samples = smooth_envelope(rng, 8)
+        group = 12
+        seen = {}
+        failures = []
+
+        async def release():
+            # Offer both accesses with the release and watch three cycles
+            dut.i_rst_n.value = 1
+            dut.i_s_axil_awaddr.value = H.ETQ_ENV(channel, 8 * group)
+            dut.i_s_axil_awprot.value = 0
+            dut.i_s_axil_awvalid.value = 1
+            dut.i_s_axil_wdata.value = H.ETQ_ENV_SAMPLE(*samples[0])
+            dut.i_s_axil_wstrb.value = 0xF
+            dut.i_s_axil_wvalid.value = 1
+            dut.i_s_axil_araddr.value = H.ETQ_ENV(channel, 8 * group + 3)
+            dut.i_s_axil_arprot.value = 0
+            dut.i_s_axil_arvalid.value = 1
+            for _ in range(3):
+                await RisingEdge(dut.i_clk)
+                cycle = env.edge()
+                seen[cycle] = {name: _int(getattr(dut, name)) for name in
+                               ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_arready")}
+                if seen[cycle]["o_s_axil_awready"] == 1:
+                    dut.i_s_axil_awvalid.value = 0
+                if seen[cycle]["o_s_axil_wready"] == 1:
+                    dut.i_s_axil_wvalid.value = 0
+                if seen[cycle]["o_s_axil_arready"] == 1:
+                    dut.i_s_axil_arvalid.value = 0
+            await env.cycles(READ_LAST + 4)
+            env.axil.write_if.b_channel.clear()
+            env.axil.read_if.r_channel.clear()
+
+        async def steps():
+            await env.cycles(20)
+            watch.reset()
+            await env.reset(cycles=10, release=release)
+            release_cycle = env.reset_release
+            for cycle, values in sorted(seen.items()):
+                env.log.info(f"cycle {cycle}: {values}")
+            accepted = [w[0] for w in env.writes]
+            reads = [(r[0], r[2]) for r in env.reads]
+            env.log.info(f"release cycle {release_cycle}, write accepted in {accepted}, read accepted in {reads}")
+            if min(seen) != release_cycle:
+                failures.append(f"offers made in cycle {min(seen)}, not in the release cycle {release_cycle}")
+            if accepted[:1] != [release_cycle + 1]:
+                failures.append("the envelope write was not accepted one cycle after it was offered")
+            if reads[:1] != [(release_cycle + 1, H.ETQ_ENV(channel, 8 * group + 3))]:
+                failures.append("the envelope read was not accepted one cycle after it was offered")
+
+            # Finish the group, commit it with a read at once, and read it back
+            await write_many(env, envelope_writes(channel, samples[1:7], first=8 * group + 1))
+            read = cocotb.start_soon(read_many(env, [H.ETQ_ENV(channel, 8 * group + 6)]))
+            await write_many(env, envelope_writes(channel, samples[7:], first=8 * group + 7))
+            await read
+            readback = await read_many(env, [H.ETQ_ENV(channel, 8 * group + k) for k in range(8)])
+            got = [data for data, _ in readback]
+            want = [H.ETQ_ENV_SAMPLE(ei, eq) for ei, eq in samples]
+            if got != want:
+                failures.append(f"group read back as {[hex(v) for v in got]}, written {[hex(v) for v in want]}")
+            await finish(env, watch, "envelope_first_cycle_after_reset", failures)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class envelope_first_cycle_after_reset(TopTest):
     """An envelope write and an envelope read offered in the first cycle after reset ends are
     accepted one cycle later and answered within their bounds."""
-    rng = rng_for(73)
-    env = TopEnv(dut, BUILD)
-    await env.start()
-    watch = ResponseWatch(env)
-    channel = BUILD.n_drive - 1
-    samples = smooth_envelope(rng, 8)
-    group = 12
-    seen = {}
-    failures = []
 
-    async def release():
-        # Offer both accesses with the release and watch three cycles
-        dut.i_rst_n.value = 1
-        dut.i_s_axil_awaddr.value = H.ETQ_ENV(channel, 8 * group)
-        dut.i_s_axil_awprot.value = 0
-        dut.i_s_axil_awvalid.value = 1
-        dut.i_s_axil_wdata.value = H.ETQ_ENV_SAMPLE(*samples[0])
-        dut.i_s_axil_wstrb.value = 0xF
-        dut.i_s_axil_wvalid.value = 1
-        dut.i_s_axil_araddr.value = H.ETQ_ENV(channel, 8 * group + 3)
-        dut.i_s_axil_arprot.value = 0
-        dut.i_s_axil_arvalid.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.i_clk)
-            cycle = env.edge()
-            seen[cycle] = {name: _int(getattr(dut, name)) for name in
-                           ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_arready")}
-            if seen[cycle]["o_s_axil_awready"] == 1:
-                dut.i_s_axil_awvalid.value = 0
-            if seen[cycle]["o_s_axil_wready"] == 1:
-                dut.i_s_axil_wvalid.value = 0
-            if seen[cycle]["o_s_axil_arready"] == 1:
-                dut.i_s_axil_arvalid.value = 0
-        await env.cycles(READ_LAST + 4)
-        env.axil.write_if.b_channel.clear()
-        env.axil.read_if.r_channel.clear()
-
-    async def body():
-        await env.cycles(20)
-        watch.reset()
-        await env.reset(cycles=10, release=release)
-        release_cycle = env.reset_release
-        for cycle, values in sorted(seen.items()):
-            env.log.info(f"cycle {cycle}: {values}")
-        accepted = [w[0] for w in env.writes]
-        reads = [(r[0], r[2]) for r in env.reads]
-        env.log.info(f"release cycle {release_cycle}, write accepted in {accepted}, read accepted in {reads}")
-        if min(seen) != release_cycle:
-            failures.append(f"offers made in cycle {min(seen)}, not in the release cycle {release_cycle}")
-        if accepted[:1] != [release_cycle + 1]:
-            failures.append("the envelope write was not accepted one cycle after it was offered")
-        if reads[:1] != [(release_cycle + 1, H.ETQ_ENV(channel, 8 * group + 3))]:
-            failures.append("the envelope read was not accepted one cycle after it was offered")
-
-        # Finish the group, commit it with a read at once, and read it back
-        await write_many(env, envelope_writes(channel, samples[1:7], first=8 * group + 1))
-        read = cocotb.start_soon(read_many(env, [H.ETQ_ENV(channel, 8 * group + 6)]))
-        await write_many(env, envelope_writes(channel, samples[7:], first=8 * group + 7))
-        await read
-        readback = await read_many(env, [H.ETQ_ENV(channel, 8 * group + k) for k in range(8)])
-        got = [data for data, _ in readback]
-        want = [H.ETQ_ENV_SAMPLE(ei, eq) for ei, eq in samples]
-        if got != want:
-            failures.append(f"group read back as {[hex(v) for v in got]}, written {[hex(v) for v in want]}")
-        await finish(env, watch, "envelope_first_cycle_after_reset", failures)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = EnvelopeFirstCycleAfterResetSequence
