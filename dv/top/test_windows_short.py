@@ -2,10 +2,11 @@
 
 import os
 
-import cocotb
 import numpy as np
+import pyuvm
 
-from env import TopEnv, verify
+from base_test import TopSequence, TopTest
+from env import verify
 from model import dsp
 from model import regmap as rm
 from model.readout import NcoLaw, outcome_options
@@ -212,179 +213,264 @@ def tones_under_test():
     return sorted({0, LAST_TONE})
 
 
-@cocotb.test()
-async def test_four_sample_windows_800_804(dut):
+class FourSampleWindows800804Sequence(TopSequence):
+    async def body(self):
+        rng = rng_for(1)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in tones_under_test():
+                program = Program(tone)
+                program.set_freq(0, int(rng.integers(1 << 32)))
+                program.window(800, 4)
+                program.window(804, 4)
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            prediction = await start_and_run(env, s, 140, "four_sample_windows_800_804")
+            for program in programs:
+                check_records(env.log, prediction, program.tone, [(800, 803, ""), (804, 807, "")])
+            await expect_clean(env, prediction)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_four_sample_windows_800_804(TopTest):
     """Two 4-sample windows at samples 800 and 804 give two results and no error."""
-    rng = rng_for(1)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in tones_under_test():
-            program = Program(tone)
-            program.set_freq(0, int(rng.integers(1 << 32)))
-            program.window(800, 4)
-            program.window(804, 4)
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        prediction = await start_and_run(env, s, 140, "four_sample_windows_800_804")
-        for program in programs:
-            check_records(env.log, prediction, program.tone, [(800, 803, ""), (804, 807, "")])
-        await expect_clean(env, prediction)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = FourSampleWindows800804Sequence
 
 
-@cocotb.test()
-async def test_one_sample_windows_on_word_zero(dut):
+class OneSampleWindowsOnWordZeroSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(2)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 40))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in tones_under_test():
+                program = Program(tone)
+                program.set_freq(0, int(rng.integers(1 << 32)))
+                for sample in range(8):
+                    program.window(sample, 1)
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            prediction = await start_and_run(env, s, 40, "one_sample_windows_on_word_zero")
+            for program in programs:
+                check_records(env.log, prediction, program.tone, [(k, k, "") for k in range(8)])
+            await expect_clean(env, prediction)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_one_sample_windows_on_word_zero(TopTest):
     """Eight one-sample windows on samples 0 to 7, pushed before START."""
-    rng = rng_for(2)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 40))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in tones_under_test():
-            program = Program(tone)
-            program.set_freq(0, int(rng.integers(1 << 32)))
-            for sample in range(8):
-                program.window(sample, 1)
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        prediction = await start_and_run(env, s, 40, "one_sample_windows_on_word_zero")
-        for program in programs:
-            check_records(env.log, prediction, program.tone, [(k, k, "") for k in range(8)])
-        await expect_clean(env, prediction)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = OneSampleWindowsOnWordZeroSequence
 
 
-@cocotb.test()
-async def test_carried_window_then_seven(dut):
+class CarriedWindowThenSevenSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(3)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in tones_under_test():
+                program = Program(tone)
+                program.set_freq(0, int(rng.integers(1 << 32)))
+                program.window(8 * 97 + 5, 20)
+                for sample in range(801, 808):
+                    program.window(sample, 1)
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            prediction = await start_and_run(env, s, 140, "carried_window_then_seven")
+            for program in programs:
+                check_records(env.log, prediction, program.tone,
+                              [(781, 800, "")] + [(k, k, "") for k in range(801, 808)])
+            await expect_clean(env, prediction)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_carried_window_then_seven(TopTest):
     """A window carried into word 100 closes on its sample 0, and seven one-sample
     windows fill the rest of the word."""
-    rng = rng_for(3)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in tones_under_test():
-            program = Program(tone)
-            program.set_freq(0, int(rng.integers(1 << 32)))
-            program.window(8 * 97 + 5, 20)
-            for sample in range(801, 808):
-                program.window(sample, 1)
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        prediction = await start_and_run(env, s, 140, "carried_window_then_seven")
-        for program in programs:
-            check_records(env.log, prediction, program.tone,
-                          [(781, 800, "")] + [(k, k, "") for k in range(801, 808)])
-        await expect_clean(env, prediction)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = CarriedWindowThenSevenSequence
 
 
-@cocotb.test()
-async def test_every_length_at_the_rate_bound(dut):
+class EveryLengthAtTheRateBoundSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(4)
+        longest = 1 << 16
+        words = 8192 + 3000
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, words, 9000))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in range(BUILD.n_tones):
+                train = ToneTrain(rng, first_sample=8 + int(rng.integers(8)), longest=2000, long_share=0.08,
+                                  gap_share=0.05, retune_share=0.1)
+                train.fill(60, burst_share=0.25)
+                if tone in (0, LAST_TONE):
+                    train.add(longest)
+                train.fill(40, burst_share=0.25)
+                # Add any short length that the random draw left out
+                for length in sorted(set(range(1, 17)) - set(train.lengths())):
+                    train.add(length)
+                program = Program.from_train(tone, train)
+                program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
+                program.freq_cmds.insert(0, (0, program.instructions[0].arg))
+                assert first_late(program.words()) is None, f"tone {tone}: the program breaks the rate bound"
+                reached = max(rate_excess(program.words())) == rm.RATE_RESERVE
+                lengths = sorted({length for _, length in program.windows})
+                assert lengths[:16] == list(range(1, 17))
+                env.log.info(f"tone {tone}: {len(program.windows)} windows, {len(program.instructions)} instructions,"
+                             f" up to {train.starts_per_word()} starts in a word, longest {lengths[-1]},"
+                             f" {train.moved} moves to keep the rate bound,"
+                             f" bound {'reached' if reached else 'not reached'}")
+                assert reached, f"tone {tone}: the program never reaches the rate bound"
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            end = max(start + length for p in programs for start, length in p.windows)
+            prediction = await start_and_run(env, s, (end >> 3) + 40, "every_length_at_the_rate_bound")
+            for program in programs:
+                check_records(env.log, prediction, program.tone,
+                              [(start, start + length - 1, "") for start, length in program.windows])
+            await expect_clean(env, prediction)
+
+        await env.run(steps(), max_cycles=200000)
+
+
+@pyuvm.test()
+class test_every_length_at_the_rate_bound(TopTest):
     """Windows of every length from 1 to 16 back to back, in bursts that reach the
     rate bound, mixed with long windows up to 65,536 samples, on every tone."""
-    rng = rng_for(4)
-    longest = 1 << 16
-    words = 8192 + 3000
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, words, 9000))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in range(BUILD.n_tones):
-            train = ToneTrain(rng, first_sample=8 + int(rng.integers(8)), longest=2000, long_share=0.08,
-                              gap_share=0.05, retune_share=0.1)
-            train.fill(60, burst_share=0.25)
-            if tone in (0, LAST_TONE):
-                train.add(longest)
-            train.fill(40, burst_share=0.25)
-            # Add any short length that the random draw left out
-            for length in sorted(set(range(1, 17)) - set(train.lengths())):
-                train.add(length)
-            program = Program.from_train(tone, train)
-            program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
-            program.freq_cmds.insert(0, (0, program.instructions[0].arg))
-            assert first_late(program.words()) is None, f"tone {tone}: the program breaks the rate bound"
-            reached = max(rate_excess(program.words())) == rm.RATE_RESERVE
-            lengths = sorted({length for _, length in program.windows})
-            assert lengths[:16] == list(range(1, 17))
-            env.log.info(f"tone {tone}: {len(program.windows)} windows, {len(program.instructions)} instructions,"
-                         f" up to {train.starts_per_word()} starts in a word, longest {lengths[-1]},"
-                         f" {train.moved} moves to keep the rate bound,"
-                         f" bound {'reached' if reached else 'not reached'}")
-            assert reached, f"tone {tone}: the program never reaches the rate bound"
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        end = max(start + length for p in programs for start, length in p.windows)
-        prediction = await start_and_run(env, s, (end >> 3) + 40, "every_length_at_the_rate_bound")
-        for program in programs:
-            check_records(env.log, prediction, program.tone,
-                          [(start, start + length - 1, "") for start, length in program.windows])
-        await expect_clean(env, prediction)
-
-    await env.run(body(), max_cycles=200000)
+    sequence = EveryLengthAtTheRateBoundSequence
 
 
-@cocotb.test()
-async def test_truncation_inside_a_word(dut):
+class TruncationInsideAWordSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(5)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in tones_under_test():
+                program = Program(tone)
+                program.set_freq(0, int(rng.integers(1 << 32)))
+                program.window(808, 6)
+                program.window(811, 2)
+                program.window(813, 1)
+                program.window(814, 12)
+                program.integrated = [(808, 3), (811, 2), (813, 1), (814, 12)]
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            prediction = await start_and_run(env, s, 140, "truncation_inside_a_word")
+            for program in programs:
+                check_records(env.log, prediction, program.tone,
+                              [(808, 810, "T"), (811, 812, ""), (813, 813, ""), (814, 825, "")])
+            error, counts = await read_errors(env)
+            env.log.info(f"ERROR {error:#05x}, OVERLAP count {counts[rm.COUNT_OVERLAP]}")
+            assert error == 1 << rm.ERR_OVERLAP and counts[rm.COUNT_OVERLAP] == len(programs)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_truncation_inside_a_word(TopTest):
     """A window that starts inside its predecessor in the same word truncates it."""
-    rng = rng_for(5)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in tones_under_test():
-            program = Program(tone)
-            program.set_freq(0, int(rng.integers(1 << 32)))
-            program.window(808, 6)
-            program.window(811, 2)
-            program.window(813, 1)
-            program.window(814, 12)
-            program.integrated = [(808, 3), (811, 2), (813, 1), (814, 12)]
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        prediction = await start_and_run(env, s, 140, "truncation_inside_a_word")
-        for program in programs:
-            check_records(env.log, prediction, program.tone,
-                          [(808, 810, "T"), (811, 812, ""), (813, 813, ""), (814, 825, "")])
-        error, counts = await read_errors(env)
-        env.log.info(f"ERROR {error:#05x}, OVERLAP count {counts[rm.COUNT_OVERLAP]}")
-        assert error == 1 << rm.ERR_OVERLAP and counts[rm.COUNT_OVERLAP] == len(programs)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = TruncationInsideAWordSequence
 
 
-@cocotb.test()
-async def test_longest_burst_at_the_bound(dut):
+class LongestBurstAtTheBoundSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(6)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 120))
+        env = self.bench(adc)
+        await env.start()
+        middle = 8 * 60 + 7
+
+        async def steps():
+            s = Script(BUILD)
+            bursts = {0: [list(range(10)), list(range(middle, middle + 11))],
+                      LAST_TONE: [list(range(11))]}
+            if BUILD.n_tones > 2:
+                bursts[1] = [list(range(middle, middle + 11))]
+            programs = {}
+            for tone, groups in bursts.items():
+                program = Program(tone)
+                for group in groups:
+                    for sample in group:
+                        program.window(sample, 1)
+                programs[tone] = program
+            for tone, program in programs.items():
+                late = first_late(program.words())
+                env.log.info(f"tone {tone}: {len(program.instructions)} windows, rate bound names"
+                             f" {'none' if late is None else program.instructions[late].describe()} as first late")
+                assert (late is None) == (tone != LAST_TONE) and (late == 10 or tone != LAST_TONE)
+            assert first_late([w >> 3 for w in range(middle, middle + 12)]) == 11
+            program_settings(s, rng, adc, list(programs.values()))
+            for program in programs.values():
+                program.push(s)
+            prediction = await start_and_run(env, s, 100, "longest_burst_at_the_bound")
+
+            # The late window moves to W + 16 of its issue cycle at its own offset
+            issues = prediction.queues[LAST_TONE].issues
+            late = [index for index, issue in enumerate(issues) if issue.late]
+            assert late == [10], f"late instructions {late}, expected only the eleventh"
+            moved = issues[10]
+            run = prediction.runs[0]
+            env.log.info(f"eleventh window issued at W = {moved.cycle - run.w0}, takes effect at"
+                         f" {moved.word}.{moved.offset}")
+            # Issued in the third pre-roll cycle (W = -14), so it lands on word 2 at offset 2
+            assert moved.cycle - run.w0 == -14 and moved.sample == 18
+            for tone, program in programs.items():
+                expected = [(start, start, "") for start, _ in program.windows]
+                if tone == LAST_TONE:
+                    expected[10] = (moved.sample, moved.sample, "")
+                check_records(env.log, prediction, tone, expected, late_ok=tone == LAST_TONE)
+            error, counts = await read_errors(env)
+            env.log.info(f"ERROR {error:#05x}, LATE count {counts[rm.COUNT_LATE]}")
+            assert error == 1 << rm.ERR_LATE and counts[rm.COUNT_LATE] == 1
+            assert sum(counts) == 1
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_longest_burst_at_the_bound(TopTest):
     """The longest on-time burst of one-sample windows, and one instruction more.
 
     The first tone and the drive-free queues hold the longest burst that the
@@ -392,57 +478,8 @@ async def test_longest_burst_at_the_bound(dut):
     in the middle of the run. The last tone holds one window more than the
     aligned burst, which makes exactly one instruction late: the one that the
     rate bound names."""
-    rng = rng_for(6)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 120))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    middle = 8 * 60 + 7
 
-    async def body():
-        s = Script(BUILD)
-        bursts = {0: [list(range(10)), list(range(middle, middle + 11))],
-                  LAST_TONE: [list(range(11))]}
-        if BUILD.n_tones > 2:
-            bursts[1] = [list(range(middle, middle + 11))]
-        programs = {}
-        for tone, groups in bursts.items():
-            program = Program(tone)
-            for group in groups:
-                for sample in group:
-                    program.window(sample, 1)
-            programs[tone] = program
-        for tone, program in programs.items():
-            late = first_late(program.words())
-            env.log.info(f"tone {tone}: {len(program.instructions)} windows, rate bound names"
-                         f" {'none' if late is None else program.instructions[late].describe()} as first late")
-            assert (late is None) == (tone != LAST_TONE) and (late == 10 or tone != LAST_TONE)
-        assert first_late([w >> 3 for w in range(middle, middle + 12)]) == 11
-        program_settings(s, rng, adc, list(programs.values()))
-        for program in programs.values():
-            program.push(s)
-        prediction = await start_and_run(env, s, 100, "longest_burst_at_the_bound")
-
-        # The late window moves to W + 16 of its issue cycle at its own offset
-        issues = prediction.queues[LAST_TONE].issues
-        late = [index for index, issue in enumerate(issues) if issue.late]
-        assert late == [10], f"late instructions {late}, expected only the eleventh"
-        moved = issues[10]
-        run = prediction.runs[0]
-        env.log.info(f"eleventh window issued at W = {moved.cycle - run.w0}, takes effect at"
-                     f" {moved.word}.{moved.offset}")
-        # Issued in the third pre-roll cycle (W = -14), so it lands on word 2 at offset 2
-        assert moved.cycle - run.w0 == -14 and moved.sample == 18
-        for tone, program in programs.items():
-            expected = [(start, start, "") for start, _ in program.windows]
-            if tone == LAST_TONE:
-                expected[10] = (moved.sample, moved.sample, "")
-            check_records(env.log, prediction, tone, expected, late_ok=tone == LAST_TONE)
-        error, counts = await read_errors(env)
-        env.log.info(f"ERROR {error:#05x}, LATE count {counts[rm.COUNT_LATE]}")
-        assert error == 1 << rm.ERR_LATE and counts[rm.COUNT_LATE] == 1
-        assert sum(counts) == 1
-
-    await env.run(body(), max_cycles=20000)
+    sequence = LongestBurstAtTheBoundSequence
 
 
 def load_channel(s, rng, channel, waves=4):
@@ -479,8 +516,49 @@ def feedback_latency(env, prediction, channel, close_word):
     return None if seen is None else seen - run.cycle_of_word(close_word)
 
 
-@cocotb.test()
-async def test_wait_on_a_burst_of_closes(dut):
+class WaitOnABurstOfClosesSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(7)
+        levels = np.zeros(8 * 300, dtype=np.int64)
+        levels[800:802] = 8000
+        levels[802:804] = -8000
+        levels[804:806] = 8000
+        levels[816:824] = -8000
+        adc = AdcStimulus(BUILD.n_lines, {0: levels})
+        env = self.bench(adc)
+        await env.start()
+        arms = {0: (800, 100, 1), 1: (803, 100, 1), LAST_CHANNEL: (806, 102, 0)}
+
+        async def steps():
+            s = Script(BUILD)
+            s.discriminator(0, shift=8, coef_a=1, coef_b=0, thr0=0, thr1=(1 << 47) - 1)
+            for channel, (sample, _, state) in arms.items():
+                load_channel(s, rng, channel)
+                s.entry(channel % 60, 1, state, {channel: 1 + channel % 3})
+                s.push_drive(channel, rm.wait_branch(sample, 1, channel % 60, channel % 60, 40))
+            for start, length in ((800, 2), (802, 2), (804, 2), (816, 8)):
+                s.push_tone(0, rm.window(start, length))
+            prediction = await start_and_run(env, s, 160, "wait_on_a_burst_of_closes")
+            check_records(env.log, prediction, 0, [(800, 801, ""), (802, 803, ""), (804, 805, ""), (816, 823, "")])
+            states = [r.state for r in prediction.records[0]]
+            assert states == [1, 0, 1, 0], f"states {states}"
+            run = prediction.runs[0]
+            for arm in prediction.arms:
+                sample, word, state = arms[arm.channel]
+                env.log.info(arm.describe())
+                assert arm.satisfied_word == word and arm.taken and arm.starts == [(arm.channel, 1 + arm.channel % 3,
+                                                                                    word + rm.FEEDBACK_LATENCY)]
+                latency = feedback_latency(env, prediction, arm.channel, word)
+                env.log.info(f"channel {arm.channel}: wait from sample {sample}, close word {word},"
+                             f" first DAC sample {latency} cycles after the close word")
+                assert latency == rm.FEEDBACK_LATENCY
+            await expect_clean(env, prediction)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_wait_on_a_burst_of_closes(TopTest):
     """Waits whose offset lies before, between and after the closes of one word.
 
     Tone 0 closes windows at 801, 803 and 805 with states 1, 0 and 1 and then
@@ -489,43 +567,8 @@ async def test_wait_on_a_burst_of_closes(dut):
     last close of word 100. The last channel waits from 806 and takes the window
     that closes in word 102. Each taken entry starts a pulse 32 words after the
     close word."""
-    rng = rng_for(7)
-    levels = np.zeros(8 * 300, dtype=np.int64)
-    levels[800:802] = 8000
-    levels[802:804] = -8000
-    levels[804:806] = 8000
-    levels[816:824] = -8000
-    adc = AdcStimulus(BUILD.n_lines, {0: levels})
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    arms = {0: (800, 100, 1), 1: (803, 100, 1), LAST_CHANNEL: (806, 102, 0)}
 
-    async def body():
-        s = Script(BUILD)
-        s.discriminator(0, shift=8, coef_a=1, coef_b=0, thr0=0, thr1=(1 << 47) - 1)
-        for channel, (sample, _, state) in arms.items():
-            load_channel(s, rng, channel)
-            s.entry(channel % 60, 1, state, {channel: 1 + channel % 3})
-            s.push_drive(channel, rm.wait_branch(sample, 1, channel % 60, channel % 60, 40))
-        for start, length in ((800, 2), (802, 2), (804, 2), (816, 8)):
-            s.push_tone(0, rm.window(start, length))
-        prediction = await start_and_run(env, s, 160, "wait_on_a_burst_of_closes")
-        check_records(env.log, prediction, 0, [(800, 801, ""), (802, 803, ""), (804, 805, ""), (816, 823, "")])
-        states = [r.state for r in prediction.records[0]]
-        assert states == [1, 0, 1, 0], f"states {states}"
-        run = prediction.runs[0]
-        for arm in prediction.arms:
-            sample, word, state = arms[arm.channel]
-            env.log.info(arm.describe())
-            assert arm.satisfied_word == word and arm.taken and arm.starts == [(arm.channel, 1 + arm.channel % 3,
-                                                                                word + rm.FEEDBACK_LATENCY)]
-            latency = feedback_latency(env, prediction, arm.channel, word)
-            env.log.info(f"channel {arm.channel}: wait from sample {sample}, close word {word},"
-                         f" first DAC sample {latency} cycles after the close word")
-            assert latency == rm.FEEDBACK_LATENCY
-        await expect_clean(env, prediction)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = WaitOnABurstOfClosesSequence
 
 
 async def write_at(env, cycle, addr, data, delay):
@@ -545,55 +588,126 @@ async def write_delay(env):
     return accepted - edge
 
 
-@cocotb.test()
-async def test_stop_in_a_burst(dut):
+class StopInABurstSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(8)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
+        env = self.bench(adc)
+        await env.start()
+        stop_word = 90
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in tones_under_test():
+                program = Program(tone)
+                program.set_freq(0, int(rng.integers(1 << 32)))
+                program.window(8 * 80, 16)
+                for offset in range(6):
+                    program.window(8 * stop_word + offset, 1)
+                program.window(8 * stop_word + 6, 10)
+                program.window(8 * stop_word + 16, 4)
+                program.integrated = program.windows[:7] + [(8 * stop_word + 6, 2)]
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            await load(env, s)
+            delay = await write_delay(env)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            stop = await write_at(env, run.cycle_of_word(stop_word) - 2, rm.REG_CTRL, rm.CTRL_STOP, delay)
+            env.log.info(f"write delay {delay} cycles, STOP accepted in cycle {stop}, W = {stop - run.w0}")
+            prediction = await verify(env, "stop_in_a_burst")
+            assert prediction.runs[0].stop_word == stop_word, f"stop word {prediction.runs[0].stop_word}"
+            for program in programs:
+                expected = [(640, 655, "")] + [(8 * stop_word + k, 8 * stop_word + k, "") for k in range(6)]
+                expected.append((8 * stop_word + 6, 8 * stop_word + 7, "A"))
+                check_records(env.log, prediction, program.tone, expected)
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class test_stop_in_a_burst(TopTest):
     """STOP whose stop word holds six one-sample windows and the start of a longer
     one: the six give normal results, the open one ends ABORTED on the stop
     word's last sample, and the windows after it give none."""
-    rng = rng_for(8)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    stop_word = 90
 
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in tones_under_test():
-            program = Program(tone)
-            program.set_freq(0, int(rng.integers(1 << 32)))
-            program.window(8 * 80, 16)
-            for offset in range(6):
-                program.window(8 * stop_word + offset, 1)
-            program.window(8 * stop_word + 6, 10)
-            program.window(8 * stop_word + 16, 4)
-            program.integrated = program.windows[:7] + [(8 * stop_word + 6, 2)]
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        await load(env, s)
-        delay = await write_delay(env)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        run = env.timebase.runs[-1]
-        stop = await write_at(env, run.cycle_of_word(stop_word) - 2, rm.REG_CTRL, rm.CTRL_STOP, delay)
-        env.log.info(f"write delay {delay} cycles, STOP accepted in cycle {stop}, W = {stop - run.w0}")
-        prediction = await verify(env, "stop_in_a_burst")
-        assert prediction.runs[0].stop_word == stop_word, f"stop word {prediction.runs[0].stop_word}"
-        for program in programs:
-            expected = [(640, 655, "")] + [(8 * stop_word + k, 8 * stop_word + k, "") for k in range(6)]
-            expected.append((8 * stop_word + 6, 8 * stop_word + 7, "A"))
-            check_records(env.log, prediction, program.tone, expected)
-
-    await env.run(body(), max_cycles=20000)
+    sequence = StopInABurstSequence
 
 
 SET_A = dict(shift=0, coef_a=1, coef_b=0, thr0=0, thr1=1 << 40)
 SET_B = dict(shift=0, coef_a=-1, coef_b=0, thr0=0, thr1=-(1 << 40))
 
 
-@cocotb.test()
-async def test_commit_around_a_burst(dut):
+class CommitAroundABurstSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(9)
+        offsets = list(range(-20, 37))
+        spacing = 60
+        first_word = 40
+        words = first_word + spacing * len(offsets) + 40
+        adc = AdcStimulus(BUILD.n_lines,
+                          {line: clip16(rng.uniform(80, 250, 8 * words)) for line in range(BUILD.n_lines)})
+        env = self.bench(adc)
+        await env.start()
+        burst_tones = [LAST_TONE, LAST_TONE - 1]
+
+        async def steps():
+            s = Script(BUILD)
+            bursts = [first_word + spacing * k for k in range(len(offsets))]
+            owner = [burst_tones[k % 2] for k in range(len(bursts))]
+            for tone in burst_tones:
+                s.discriminator(tone, **SET_A)
+                program = Program(tone)
+                for word, burst_tone in zip(bursts, owner):
+                    if burst_tone == tone:
+                        for offset in range(8):
+                            program.window(8 * word + offset, 1)
+                assert first_late(program.words()) is None
+                program.push(s)
+            await load(env, s)
+            delay = await write_delay(env)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            achieved = []
+            for index, (word, offset) in enumerate(zip(bursts, offsets)):
+                tone = owner[index]
+                chosen = SET_B if (index // 2) % 2 == 0 else SET_A
+                shadow = Script(BUILD)
+                shadow.discriminator(tone, **chosen)
+                writes = [(a, d) for _, a, d in shadow.ops[:-1]]
+                await env.to_edge(max(env.edge() + 1, run.cycle_of_word(word) + offset - 55))
+                await env.write_burst(writes)
+                commit = await write_at(env, run.cycle_of_word(word) + offset, rm.disc_addr(tone, rm.DISC_COMMIT), 1,
+                                        delay)
+                achieved.append(commit - run.cycle_of_word(word))
+            env.log.info(f"commits landed at offsets {achieved[0]} to {achieved[-1]} from their burst's ADC cycle")
+            assert achieved == offsets, f"commit offsets {achieved}"
+            await env.until_word(words - 20)
+            prediction = await verify(env, "commit_around_a_burst")
+            records = {tone: prediction.records[tone] for tone in burst_tones}
+            for tone in burst_tones:
+                assert len(records[tone]) == 8 * owner.count(tone)
+                assert all(r.observed is not None for r in records[tone])
+            for index, offset in enumerate(offsets):
+                tone = owner[index]
+                position = owner[:index].count(tone)
+                burst = records[tone][8 * position:8 * position + 8]
+                seen = {(r.observed.state, r.observed.leak) for r in burst}
+                allowed = {(r.state, r.leak) for r in burst if len(r.states) == 1}
+                env.log.info(f"commit at offset {offset:+d}: records judged {sorted(seen)},"
+                             f" the model allows {sorted({(s, l) for r in burst for s in r.states for l in r.leaks})}")
+                assert seen <= {(1, 0), (0, 1)}, f"offset {offset}: a record judged by a mixed set"
+                if offset <= -rm.DISC_COMMIT_SEEN or offset >= rm.DISC_COMMIT_UNSEEN:
+                    assert len(allowed) == 1 and seen == allowed
+
+        await env.run(steps(), max_cycles=60000)
+
+
+@pyuvm.test()
+class test_commit_around_a_burst(TopTest):
     """A settings COMMIT in each cycle around a burst of eight closes in one word.
 
     Every burst has eight one-sample windows on a positive level, so set A gives
@@ -602,181 +716,135 @@ async def test_commit_around_a_burst(dut):
     at offsets from 20 cycles before to 36 cycles after the burst's ADC cycle.
     The bursts alternate between two tones, because 57 bursts of eight windows
     would overflow one queue of 256 instructions."""
-    rng = rng_for(9)
-    offsets = list(range(-20, 37))
-    spacing = 60
-    first_word = 40
-    words = first_word + spacing * len(offsets) + 40
-    adc = AdcStimulus(BUILD.n_lines, {line: clip16(rng.uniform(80, 250, 8 * words)) for line in range(BUILD.n_lines)})
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    burst_tones = [LAST_TONE, LAST_TONE - 1]
 
-    async def body():
-        s = Script(BUILD)
-        bursts = [first_word + spacing * k for k in range(len(offsets))]
-        owner = [burst_tones[k % 2] for k in range(len(bursts))]
-        for tone in burst_tones:
-            s.discriminator(tone, **SET_A)
-            program = Program(tone)
-            for word, burst_tone in zip(bursts, owner):
-                if burst_tone == tone:
-                    for offset in range(8):
-                        program.window(8 * word + offset, 1)
-            assert first_late(program.words()) is None
-            program.push(s)
-        await load(env, s)
-        delay = await write_delay(env)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        run = env.timebase.runs[-1]
-        achieved = []
-        for index, (word, offset) in enumerate(zip(bursts, offsets)):
-            tone = owner[index]
-            chosen = SET_B if (index // 2) % 2 == 0 else SET_A
-            shadow = Script(BUILD)
-            shadow.discriminator(tone, **chosen)
-            writes = [(a, d) for _, a, d in shadow.ops[:-1]]
-            await env.to_edge(max(env.edge() + 1, run.cycle_of_word(word) + offset - 55))
-            await env.write_burst(writes)
-            commit = await write_at(env, run.cycle_of_word(word) + offset, rm.disc_addr(tone, rm.DISC_COMMIT), 1,
-                                    delay)
-            achieved.append(commit - run.cycle_of_word(word))
-        env.log.info(f"commits landed at offsets {achieved[0]} to {achieved[-1]} from their burst's ADC cycle")
-        assert achieved == offsets, f"commit offsets {achieved}"
-        await env.until_word(words - 20)
-        prediction = await verify(env, "commit_around_a_burst")
-        records = {tone: prediction.records[tone] for tone in burst_tones}
-        for tone in burst_tones:
-            assert len(records[tone]) == 8 * owner.count(tone)
-            assert all(r.observed is not None for r in records[tone])
-        for index, offset in enumerate(offsets):
-            tone = owner[index]
-            position = owner[:index].count(tone)
-            burst = records[tone][8 * position:8 * position + 8]
-            seen = {(r.observed.state, r.observed.leak) for r in burst}
-            allowed = {(r.state, r.leak) for r in burst if len(r.states) == 1}
-            env.log.info(f"commit at offset {offset:+d}: records judged {sorted(seen)},"
-                         f" the model allows {sorted({(s, l) for r in burst for s in r.states for l in r.leaks})}")
-            assert seen <= {(1, 0), (0, 1)}, f"offset {offset}: a record judged by a mixed set"
-            if offset <= -rm.DISC_COMMIT_SEEN or offset >= rm.DISC_COMMIT_UNSEEN:
-                assert len(allowed) == 1 and seen == allowed
-
-    await env.run(body(), max_cycles=60000)
+    sequence = CommitAroundABurstSequence
 
 
-@cocotb.test()
-async def test_stall_during_a_burst(dut):
+class StallDuringABurstSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(10)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 900))
+        env = self.bench(adc)
+        await env.start()
+        window = {}
+
+        def pauses():
+            while True:
+                cycle = env.edge() + 1
+                yield bool(window) and window["from"] <= cycle < window["to"]
+
+        env.stream.set_pause_generator(pauses())
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in range(BUILD.n_tones):
+                train = ToneTrain(rng, first_sample=8 * 20 + int(rng.integers(8)), longest=40, long_share=0.1,
+                                  gap_share=0.1)
+                train.fill(90, burst_share=0.4)
+                program = Program.from_train(tone, train)
+                program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
+                program.freq_cmds.insert(0, (0, program.instructions[0].arg))
+                assert first_late(program.words()) is None
+                programs.append(program)
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            await load(env, s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            window.update({"from": run.cycle_of_word(60), "to": run.cycle_of_word(160)})
+            env.log.info(f"tready low from cycle {window['from']} to {window['to'] - 1}")
+            end = max(start + length for p in programs for start, length in p.windows)
+            await env.until_word((end >> 3) + 40)
+            prediction = await verify(env, "stall_during_a_burst")
+            drops, _ = await env.read(rm.REG_COUNT_BASE + 4 * rm.COUNT_DROP)
+            total = sum(len(v) for v in prediction.records.values())
+            received = sum(r.observed is not None for v in prediction.records.values() for r in v)
+            env.log.info(f"{total} windows: {received} records received and {drops} dropped")
+            assert drops > 0 and received + drops == total
+
+        await env.run(steps(), max_cycles=60000)
+
+
+@pyuvm.test()
+class test_stall_during_a_burst(TopTest):
     """The result stream stalls while every tone runs bursts of short windows: every
     window gives one record or one counted drop, in window order per tone."""
-    rng = rng_for(10)
-    adc = AdcStimulus(BUILD.n_lines, noise(rng, 900))
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    window = {}
 
-    def pauses():
-        while True:
-            cycle = env.edge() + 1
-            yield bool(window) and window["from"] <= cycle < window["to"]
-
-    env.stream.set_pause_generator(pauses())
-
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in range(BUILD.n_tones):
-            train = ToneTrain(rng, first_sample=8 * 20 + int(rng.integers(8)), longest=40, long_share=0.1,
-                              gap_share=0.1)
-            train.fill(90, burst_share=0.4)
-            program = Program.from_train(tone, train)
-            program.instructions.insert(0, rm.set_freq(0, int(rng.integers(1 << 32))))
-            program.freq_cmds.insert(0, (0, program.instructions[0].arg))
-            assert first_late(program.words()) is None
-            programs.append(program)
-        program_settings(s, rng, adc, programs)
-        for program in programs:
-            program.push(s)
-        await load(env, s)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        run = env.timebase.runs[-1]
-        window.update({"from": run.cycle_of_word(60), "to": run.cycle_of_word(160)})
-        env.log.info(f"tready low from cycle {window['from']} to {window['to'] - 1}")
-        end = max(start + length for p in programs for start, length in p.windows)
-        await env.until_word((end >> 3) + 40)
-        prediction = await verify(env, "stall_during_a_burst")
-        drops, _ = await env.read(rm.REG_COUNT_BASE + 4 * rm.COUNT_DROP)
-        total = sum(len(v) for v in prediction.records.values())
-        received = sum(r.observed is not None for v in prediction.records.values() for r in v)
-        env.log.info(f"{total} windows: {received} records received and {drops} dropped")
-        assert drops > 0 and received + drops == total
-
-    await env.run(body(), max_cycles=60000)
+    sequence = StallDuringABurstSequence
 
 
-@cocotb.test()
-async def test_branch_as_the_stream_stalls(dut):
+class BranchAsTheStreamStallsSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(11)
+        levels = {line: clip16(rng.normal(0, 3000, 8 * 400)) for line in range(BUILD.n_lines)}
+        levels[0][8 * 99:8 * 101] = 9000
+        adc = AdcStimulus(BUILD.n_lines, levels)
+        env = self.bench(adc)
+        await env.start()
+        close_word = 100
+        window = {}
+
+        def pauses():
+            while True:
+                cycle = env.edge() + 1
+                yield bool(window) and window["from"] <= cycle < window["to"]
+
+        env.stream.set_pause_generator(pauses())
+
+        async def steps():
+            s = Script(BUILD)
+            programs = []
+            for tone in range(BUILD.n_tones):
+                program = Program(tone)
+                # F = 0 on tone 0 keeps its state the sign of the ADC sum
+                if tone:
+                    program.set_freq(0, int(rng.integers(1 << 32)))
+                for word in range(98, 101):
+                    for offset in (0, 3, 6):
+                        program.window(8 * word + offset, 1 if offset < 6 else 2)
+                # Records keep coming at one a word while the stream stalls
+                for word in range(101, 140):
+                    program.window(8 * word, 8)
+                assert first_late(program.words()) is None
+                programs.append(program)
+            settings = program_settings(s, rng, adc, programs[1:])
+            s.discriminator(0, shift=8, coef_a=1, coef_b=0, thr0=0, thr1=(1 << 47) - 1)
+            env.log.info(f"discriminators: tone 0 by the sign of I, others {len(settings)} settled sets")
+            for program in programs:
+                program.push(s)
+            load_channel(s, rng, LAST_CHANNEL)
+            s.entry(5, 1, 1, {LAST_CHANNEL: 2})
+            s.push_drive(LAST_CHANNEL, rm.wait_branch(8 * close_word + 6, 1, 5, 5, 30))
+            await load(env, s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            # The outcome is decided by the hand-off cycle, W + 20
+            decision = run.cycle_of_word(close_word) + rm.HANDOFF
+            window.update({"from": decision, "to": decision + 120})
+            env.log.info(f"tready low from cycle {decision}, the hand-off cycle of close word {close_word}")
+            await env.until_word(close_word + 200)
+            prediction = await verify(env, "branch_as_the_stream_stalls")
+            (arm,) = prediction.arms
+            env.log.info(arm.describe())
+            assert arm.taken and arm.satisfied_word == close_word
+            latency = feedback_latency(env, prediction, LAST_CHANNEL, close_word)
+            env.log.info(f"first DAC sample of the conditional pulse {latency} cycles after the close word")
+            assert latency == rm.FEEDBACK_LATENCY
+            drops, _ = await env.read(rm.REG_COUNT_BASE + 4 * rm.COUNT_DROP)
+            total = sum(len(v) for v in prediction.records.values())
+            received = sum(r.observed is not None for v in prediction.records.values() for r in v)
+            env.log.info(f"{total} windows: {received} records received and {drops} dropped")
+            assert drops > 0 and received + drops == total
+
+        await env.run(steps(), max_cycles=30000)
+
+
+@pyuvm.test()
+class test_branch_as_the_stream_stalls(TopTest):
     """A branch decided in the cycle in which the stream stalls, behind a burst of
     short windows on the awaited tone and on every other tone: the pulse leaves
     32 cycles after the close word, and the records wait or are dropped and counted."""
-    rng = rng_for(11)
-    levels = {line: clip16(rng.normal(0, 3000, 8 * 400)) for line in range(BUILD.n_lines)}
-    levels[0][8 * 99:8 * 101] = 9000
-    adc = AdcStimulus(BUILD.n_lines, levels)
-    env = TopEnv(dut, BUILD, adc)
-    await env.start()
-    close_word = 100
-    window = {}
 
-    def pauses():
-        while True:
-            cycle = env.edge() + 1
-            yield bool(window) and window["from"] <= cycle < window["to"]
-
-    env.stream.set_pause_generator(pauses())
-
-    async def body():
-        s = Script(BUILD)
-        programs = []
-        for tone in range(BUILD.n_tones):
-            program = Program(tone)
-            # F = 0 on tone 0 keeps its state the sign of the ADC sum
-            if tone:
-                program.set_freq(0, int(rng.integers(1 << 32)))
-            for word in range(98, 101):
-                for offset in (0, 3, 6):
-                    program.window(8 * word + offset, 1 if offset < 6 else 2)
-            # Records keep coming at one a word while the stream stalls
-            for word in range(101, 140):
-                program.window(8 * word, 8)
-            assert first_late(program.words()) is None
-            programs.append(program)
-        settings = program_settings(s, rng, adc, programs[1:])
-        s.discriminator(0, shift=8, coef_a=1, coef_b=0, thr0=0, thr1=(1 << 47) - 1)
-        env.log.info(f"discriminators: tone 0 by the sign of I, others {len(settings)} settled sets")
-        for program in programs:
-            program.push(s)
-        load_channel(s, rng, LAST_CHANNEL)
-        s.entry(5, 1, 1, {LAST_CHANNEL: 2})
-        s.push_drive(LAST_CHANNEL, rm.wait_branch(8 * close_word + 6, 1, 5, 5, 30))
-        await load(env, s)
-        await env.write(rm.REG_CTRL, rm.CTRL_START)
-        run = env.timebase.runs[-1]
-        # The outcome is decided by the hand-off cycle, W + 20
-        decision = run.cycle_of_word(close_word) + rm.HANDOFF
-        window.update({"from": decision, "to": decision + 120})
-        env.log.info(f"tready low from cycle {decision}, the hand-off cycle of close word {close_word}")
-        await env.until_word(close_word + 200)
-        prediction = await verify(env, "branch_as_the_stream_stalls")
-        (arm,) = prediction.arms
-        env.log.info(arm.describe())
-        assert arm.taken and arm.satisfied_word == close_word
-        latency = feedback_latency(env, prediction, LAST_CHANNEL, close_word)
-        env.log.info(f"first DAC sample of the conditional pulse {latency} cycles after the close word")
-        assert latency == rm.FEEDBACK_LATENCY
-        drops, _ = await env.read(rm.REG_COUNT_BASE + 4 * rm.COUNT_DROP)
-        total = sum(len(v) for v in prediction.records.values())
-        received = sum(r.observed is not None for v in prediction.records.values() for r in v)
-        env.log.info(f"{total} windows: {received} records received and {drops} dropped")
-        assert drops > 0 and received + drops == total
-
-    await env.run(body(), max_cycles=30000)
+    sequence = BranchAsTheStreamStallsSequence
