@@ -21,14 +21,11 @@ Not built yet
        gate-level test from X
      - Not written yet. The design had to reach its final windowing and
        timing first, which ``make synth`` now shows for both builds.
-   * - Tests not yet on pyuvm
-     - ``test_windows_short``, ``test_preroll`` and ``test_envelope_access``
-       at the top level, and the unit testbenches of the branch unit, the
-       pulse player, the readout line, the result paths, the result stream
-       and the sequencer, are still plain cocotb tests. The top-level ones
-       run through the ``TopEnv`` facade over the pyuvm environment, so they
-       use its agents, monitors and predictor, but their stimulus is not yet
-       held in sequences.
+   * - Unit testbenches not yet on pyuvm
+     - The unit testbenches of the branch unit, the pulse player, the readout
+       line, the result paths, the result stream and the sequencer are still
+       plain cocotb tests. Every top-level test and the boxcar, NCO and
+       register testbenches run on pyuvm.
    * - Arm and queue rules in simulation
      - The formal checkers of arms against outcomes (``etq_arm_rules``) and
        of pushes against deliveries (``etq_queue_rules``) rely on
