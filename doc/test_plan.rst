@@ -192,16 +192,10 @@ for example ``g_window_offset[3].c_window_offset``.
 Results
 -------
 
-These figures were measured with ``make coverage COVERAGE_JOBS=3`` on the
-integrated design, in 30 min 51 s of wall time on a shared machine of eight
-cores, 195 s of it for the large top-level model. The models were built one
-after another, since three jobs give one build worker. The ten-minute budget
-on eight cores was not measured. Of the 58 runs, 195 test cases passed and 20
-failed, and 2 were listed known failures. The failed cases are in
-``top_control_errors_a_*``, ``top_control_modes_*``, ``top_control_reset_*``,
-``top_envelope_access_*`` and ``top_readout_*``, and the small build's entries
-of these fail the same cases on the simulator. They are not yet listed in
-``dv/known_failures.txt``.
+These figures were measured by ``make coverage`` inside a run of ``.ci/run``
+on a clean clone, on eight cores. The whole ``.ci/run`` took 30 minutes, of
+which the coverage step is one part. All 58 runs passed, with 219 test cases
+and no failure.
 
 .. list-table::
    :header-rows: 1
@@ -217,29 +211,10 @@ of these fail the same cases on the simulator. They are not yet listed in
      - 435 of 435 (100.0%)
      - 90%
    * - Cover points
-     - 169 of 173 hit
+     - 181 of 181 hit
      - All
 
-The target fails on the cover points. The missed points and what reaches them
-are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Item
-     - What reaches it
-   * - ``c_reset_write``, ``c_reset_read``
-     - Reset while the write or read response is offered. The register
-       master drops its valids when reset is asserted, so a valid held into
-       reset is never seen.
-   * - ``c_start_preroll``
-     - START written again during the pre-roll
-   * - ``g_duplicate[1].g_tone_kind.c_duplicate_tone``
-     - A second WINDOW of a tone on one sample
-
-``top_coverage_gaps_*`` was changed to do each of these after the full run.
-Its two entries were then rerun alone on Verilator into the same run folder
-(all 16 cases passed), and ``scripts/coverage.py`` over the 58 runs gave 1,286
-of 1,286 lines, 435 of 435 branches and 173 of 173 cover points, a pass. A
-full ``make coverage`` with the changed tests has not been run.
+Verilator counts statements in procedural blocks and the arms of ``if``,
+``case`` and ``?:``. Continuous assignments and expressions are not counted,
+so the line figure is coarser than it reads. The exclusions and their reasons
+are in ``dv/coverage/exclusions.txt``.
