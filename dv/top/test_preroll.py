@@ -1,7 +1,5 @@
 """The pre-roll after START at the ports of etq_top."""
 
-import os
-
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
@@ -15,39 +13,16 @@ from model.registers import DiscSettings
 from model.script import Script
 from model.sequencer import first_late
 from model.stimulus import AdcStimulus
+from windows_lib import BUILD, load, noise, read_errors, rng_for
 
-BUILD = rm.BUILDS[os.environ.get("ETQ_BUILD", "large")]
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-IN_FLIGHT = 32
 LAST_TONE = BUILD.n_tones - 1
 LAST_CHANNEL = BUILD.n_drive - 1
 
 
-def rng_for(salt):
-    return np.random.default_rng(SEED * 1000 + salt)
 
 
-def noise(rng, words, sigma=11000):
-    return {line: np.clip(np.round(rng.normal(0, sigma, 8 * words)), -32768, 32767).astype(np.int64)
-            for line in range(BUILD.n_lines)}
 
 
-async def load(env, script):
-    """Perform a script's writes in order, several in flight."""
-    pending = []
-    for kind, a, b in script.ops:
-        if kind == "wait":
-            for event in pending:
-                await event.wait()
-            pending = []
-            await env.cycles(a)
-            continue
-        if len(pending) >= IN_FLIGHT:
-            await pending.pop(0).wait()
-        pending.append(env.axil.init_write(a, (b & 0xFFFFFFFF).to_bytes(4, "little")))
-    for event in pending:
-        await event.wait()
-    script.ops = []
 
 
 def load_channel(s, rng, channel, waves=4):
@@ -88,15 +63,6 @@ def settled_settings(values):
     return settings
 
 
-async def read_errors(env):
-    error, resp = await env.read(rm.REG_ERROR)
-    assert resp == rm.RESP_OKAY
-    counts = []
-    for counter in range(rm.COUNTERS):
-        value, resp = await env.read(rm.REG_COUNT_BASE + 4 * counter)
-        assert resp == rm.RESP_OKAY
-        counts.append(value)
-    return error, counts
 
 
 def log_issues(env, prediction, queues):

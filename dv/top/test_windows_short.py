@@ -1,7 +1,5 @@
 """Short windows and window bursts at the ports of etq_top."""
 
-import os
-
 import numpy as np
 import pyuvm
 
@@ -14,25 +12,17 @@ from model.registers import DiscSettings
 from model.script import Script
 from model.sequencer import first_late, rate_excess
 from model.stimulus import AdcStimulus, ToneTrain
+from windows_lib import BUILD, clip16, load, noise, read_errors, rng_for
 
-BUILD = rm.BUILDS[os.environ.get("ETQ_BUILD", "large")]
-SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
-IN_FLIGHT = 32
 FULL_SCALE = 1 << 30
 LAST_TONE = BUILD.n_tones - 1
 LAST_CHANNEL = BUILD.n_drive - 1
 
 
-def rng_for(salt):
-    return np.random.default_rng(SEED * 1000 + salt)
 
 
-def clip16(values):
-    return np.clip(np.round(values), -32768, 32767).astype(np.int64)
 
 
-def noise(rng, words, sigma=11000):
-    return {line: clip16(rng.normal(0, sigma, 8 * words)) for line in range(BUILD.n_lines)}
 
 
 class Program:
@@ -79,22 +69,6 @@ class Program:
         return [instr.word for instr in self.instructions]
 
 
-async def load(env, script):
-    """Perform a script's writes in order, several in flight."""
-    pending = []
-    for kind, a, b in script.ops:
-        if kind == "wait":
-            for event in pending:
-                await event.wait()
-            pending = []
-            await env.cycles(a)
-            continue
-        if len(pending) >= IN_FLIGHT:
-            await pending.pop(0).wait()
-        pending.append(env.axil.init_write(a, (b & 0xFFFFFFFF).to_bytes(4, "little")))
-    for event in pending:
-        await event.wait()
-    script.ops = []
 
 
 def integrals(adc, program, windows=None):
@@ -177,15 +151,6 @@ def check_records(log, prediction, tone, expected, late_ok=False):
     return records
 
 
-async def read_errors(env):
-    error, resp = await env.read(rm.REG_ERROR)
-    assert resp == rm.RESP_OKAY
-    counts = []
-    for counter in range(rm.COUNTERS):
-        value, resp = await env.read(rm.REG_COUNT_BASE + 4 * counter)
-        assert resp == rm.RESP_OKAY
-        counts.append(value)
-    return error, counts
 
 
 async def expect_clean(env, prediction):
