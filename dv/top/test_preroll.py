@@ -19,12 +19,6 @@ LAST_TONE = BUILD.n_tones - 1
 LAST_CHANNEL = BUILD.n_drive - 1
 
 
-
-
-
-
-
-
 def load_channel(s, rng, channel, waves=4):
     """Envelope with a strong first sample at every waveform start."""
     count = 16 * waves
@@ -61,8 +55,6 @@ def settled_settings(values):
         states, leaks = outcome_options(i_sum, q_sum, tol, settings)
         assert states == {1} and leaks == {1}
     return settings
-
-
 
 
 def log_issues(env, prediction, queues):

@@ -7,11 +7,12 @@ from base_test import TopSequence, TopTest
 from env import verify
 from model import dsp
 from model import regmap as rm
-from model.readout import NcoLaw, outcome_options
+from model.readout import outcome_options
 from model.registers import DiscSettings
 from model.script import Script
 from model.sequencer import first_late, rate_excess
 from model.stimulus import AdcStimulus, ToneTrain
+from test_readout_common import ToneProgram
 from windows_lib import BUILD, clip16, load, noise, read_errors, rng_for
 
 FULL_SCALE = 1 << 30
@@ -19,21 +20,11 @@ LAST_TONE = BUILD.n_tones - 1
 LAST_CHANNEL = BUILD.n_drive - 1
 
 
-
-
-
-
-
-
-class Program:
-    """Instructions of one tone queue with the windows and NCO law they set."""
+class Program(ToneProgram):
+    """A tone program pushed in the order it was written, with the samples its windows integrate."""
 
     def __init__(self, tone):
-        self.tone = tone
-        self.instructions = []
-        self.windows = []
-        self.freq_cmds = []
-        self.phase_cmds = []
+        super().__init__(tone)
         # Samples that the windows integrate, where truncation or STOP cuts them short
         self.integrated = None
 
@@ -46,29 +37,11 @@ class Program:
         program.phase_cmds = list(train.phase_cmds)
         return program
 
-    def set_freq(self, sample, value):
-        self.instructions.append(rm.set_freq(sample, value))
-        self.freq_cmds.append((sample, value))
-
-    def set_phase(self, sample, value):
-        self.instructions.append(rm.set_phase(sample, value))
-        self.phase_cmds.append((sample, value))
-
-    def window(self, sample, length):
-        self.instructions.append(rm.window(sample, length))
-        self.windows.append((sample, length))
-
-    def law(self):
-        return NcoLaw(0, 0, self.freq_cmds, self.phase_cmds)
-
     def push(self, script):
-        for instr in self.instructions:
-            script.push_tone(self.tone, instr)
+        super().push(script, ordered=False)
 
     def words(self):
         return [instr.word for instr in self.instructions]
-
-
 
 
 def integrals(adc, program, windows=None):
@@ -149,8 +122,6 @@ def check_records(log, prediction, tone, expected, late_ok=False):
     log.info(f"tone {tone}: {len(records)} records in window order, seq {records[0].seq if records else '-'}"
              f" to {records[-1].seq if records else '-'}, worst integral error {worst:.4f} of the bound")
     return records
-
-
 
 
 async def expect_clean(env, prediction):
