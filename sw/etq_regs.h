@@ -5,7 +5,7 @@
 
 /* Block identity */
 #define ETQ_BLOCK_ID      0x45545143u
-#define ETQ_BLOCK_VERSION 0x01u
+#define ETQ_BLOCK_VERSION 0x10u
 
 /* Build limits */
 #define ETQ_SAMPLES_PER_WORD  8u
@@ -45,6 +45,10 @@
 #define ETQ_BUILD_N_DRIVE_MASK         0x00FF0000u
 #define ETQ_BUILD_VERSION_SHIFT        24u
 #define ETQ_BUILD_VERSION_MASK         0xFF000000u
+#define ETQ_BUILD_MINOR_SHIFT          24u
+#define ETQ_BUILD_MINOR_MASK           0x0F000000u
+#define ETQ_BUILD_MAJOR_SHIFT          28u
+#define ETQ_BUILD_MAJOR_MASK           0xF0000000u
 
 /* CTRL and STATUS bits */
 #define ETQ_CTRL_START        (1u << 0)
