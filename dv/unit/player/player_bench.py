@@ -1,29 +1,31 @@
-"""Pulse player testbench harness."""
-
-from collections import Counter
+"""Pulse player agents: items, drivers and monitors of the player's ports."""
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, select
-
-from model import dsp
-from player_ref import (
-    CMD_LEAD,
-    ENV_WAIT,
-    ENV_WORDS,
-    SAMPLES_PER_WORD,
-    PlayerReference,
-    pack_env_word,
-    unpack_env_word,
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
+from pyuvm import (
+    ConfigDB,
+    uvm_agent,
+    uvm_analysis_port,
+    uvm_driver,
+    uvm_monitor,
+    uvm_sequence_item,
+    uvm_sequencer,
+    uvm_transaction,
 )
 
+from player_ref import ENV_WAIT, pack_env_word
+
 RESET_CYCLES = 4
+CLOCK_NS = 2
 CMD_W = 60
 TAG_MASK = (1 << 24) - 1
 ENV_ADDR_BIT = 256
 ENV_WRITE_BIT = 265
 ENV_VALID_BIT = 266
+ENV_DATA_MASK = (1 << ENV_ADDR_BIT) - 1
 # Largest wait for an envelope access while idle
 ACCESS_LIMIT = 64
 
@@ -63,29 +65,151 @@ def read_unsigned(handle, what, cycle):
         raise AssertionError(f"unknown bits on {what} in cycle {cycle}: {error}") from error
 
 
-def random_envelope(rng, limit=23000):
-    return [(rng.randint(-limit, limit), rng.randint(-limit, limit)) for _ in range(ENV_WORDS * 8)]
+def read_or_none(handle):
+    """Integer value of a port, or None while any bit is X or Z."""
+    value = handle.value
+    try:
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+    except ValueError:
+        return None
 
 
-class PlayerBench:
-    """Drives etq_pulse_player as the timebase, sequencer, branch unit and registers do."""
+class BenchClock:
+    """Starts i_clk and numbers its rising edges from the simulation time.
 
-    def __init__(self, dut, name):
+    Edge n is the n-th rising edge since the clock started. Plan cycle k is driven
+    right after edge origin + k, so every driver finds its cycle from the time alone,
+    whatever order the drivers wake in after an edge."""
+
+    def __init__(self, dut):
         self.dut = dut
-        self.name = name
-        self.envelope = None
-        self.read_latencies = []
-        self.access_waits = []
-        self.placed = Counter()
-        self.withdrawn = Counter()
-        dut.i_rst_n.value = 0
-        self._idle_inputs()
-        dut.i_wave_table.value = 0
-        dut.i_env_req.value = 0
-        dut.i_dac_tready.value = 1
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
+        self.period_ps = CLOCK_NS * 1000
+        self.start_ps = None
+        self.origin = None
+        # Edge after which the player is out of reset, known one edge ahead
+        self.ready_edge = None
 
-    def _idle_inputs(self):
+    def start(self):
+        self.start_ps = round(get_sim_time(unit="ps"))
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+
+    def edge(self):
+        elapsed = round(get_sim_time(unit="ps")) - self.start_ps - self.period_ps // 2
+        return 0 if elapsed < 0 else elapsed // self.period_ps + 1
+
+    def cycle(self):
+        """Plan cycle of the latest edge, or None before the plan starts."""
+        if self.origin is None:
+            return None
+        return self.edge() - self.origin
+
+    async def to_cycle(self, cycle):
+        """Wait for the edge of plan cycle `cycle`. Fails when that edge has passed."""
+        while self.origin is None or self.cycle() < cycle:
+            await RisingEdge(self.dut.i_clk)
+        if self.cycle() != cycle:
+            raise AssertionError(f"driver out of step: cycle {cycle} due, now in cycle {self.cycle()}")
+
+
+# Items
+
+
+class ResetItem(uvm_sequence_item):
+    """Hold i_rst_n low for RESET_CYCLES edges and release it."""
+
+    def __init__(self, name="reset"):
+        super().__init__(name)
+
+
+class ControlItem(uvm_sequence_item):
+    """The timebase, starts, commands and waveform table of one plan cycle."""
+
+    def __init__(self, name, cycle, word=0, running=False, preroll=False, stop=False, fb_start=0,
+                 play=0, freq=0, phase=0, waves=None):
+        super().__init__(name)
+        self.cycle = cycle
+        self.word = word
+        self.running = running
+        self.preroll = preroll
+        self.stop = stop
+        self.fb_start = fb_start
+        self.play = play
+        self.freq = freq
+        self.phase = phase
+        # Packed table, or None to keep the table on the port
+        self.waves = waves
+        self.idle = False
+
+
+class ReadyItem(uvm_sequence_item):
+    """DAC tready in one plan cycle."""
+
+    def __init__(self, name, cycle, ready):
+        super().__init__(name)
+        self.cycle = cycle
+        self.ready = ready
+
+
+class EnvItem(uvm_sequence_item):
+    """One envelope access, offered as the register file offers it.
+
+    A load access is offered from the edge that ends reset until it is accepted,
+    for ACCESS_LIMIT cycles at most. A plan access is offered from its cycle
+    `not_before` on, and withdrawn after ENV_WAIT cycles or at the plan's
+    last cycle."""
+
+    def __init__(self, name, request, load=False, last_cycle=None):
+        super().__init__(name)
+        self.request = request
+        self.load = load
+        self.last_cycle = last_cycle
+        self.waited = 0
+
+
+# Transactions published by the monitors
+
+
+class DacSample(uvm_transaction):
+    """DAC port and event outputs after one edge."""
+
+    def __init__(self, edge, reset_now, reset_before, tvalid, tdata, collision, stall):
+        super().__init__("dac")
+        self.edge = edge
+        # i_rst_n as sampled by this edge and by the edge before
+        self.reset_now = reset_now
+        self.reset_before = reset_before
+        self.tvalid = tvalid
+        self.tdata = tdata
+        self.collision = collision
+        self.stall = stall
+
+
+class EnvSample(uvm_transaction):
+    """Envelope access port after one edge."""
+
+    def __init__(self, edge, reset_now, reset_before, request, ready, rsp_valid, rdata):
+        super().__init__("env")
+        self.edge = edge
+        self.reset_now = reset_now
+        self.reset_before = reset_before
+        self.request = request
+        self.ready = ready
+        self.rsp_valid = rsp_valid
+        self.rdata = rdata
+
+
+# Drivers
+
+
+class ControlDriver(uvm_driver):
+    """Drives reset, the timebase, the starts, the commands and the waveform table
+    as the timebase, sequencer, branch unit and registers do."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    def idle_inputs(self):
         dut = self.dut
         dut.i_word.value = 0
         dut.i_running.value = 0
@@ -96,302 +220,271 @@ class PlayerBench:
         dut.i_freq_cmd.value = 0
         dut.i_phase_cmd.value = 0
 
+    async def run_phase(self):
+        self.dut.i_rst_n.value = 0
+        self.idle_inputs()
+        self.dut.i_wave_table.value = 0
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            if isinstance(item, ResetItem):
+                await self.reset()
+            else:
+                await self.clock.to_cycle(item.cycle)
+                self.drive(item)
+            self.seq_item_port.item_done()
+
     async def reset(self):
         dut = self.dut
-        for cycle in range(RESET_CYCLES):
+        dut.i_rst_n.value = 0
+        for _ in range(RESET_CYCLES):
             await RisingEdge(dut.i_clk)
-            await ReadOnly()
-            if cycle:
-                self._check_reset_outputs()
         await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
-        await ReadOnly()
+        self.clock.ready_edge = self.clock.edge() + 1
         await RisingEdge(dut.i_clk)
 
-    def _check_reset_outputs(self):
+    def drive(self, item):
         dut = self.dut
-        for name in ("o_dac_tvalid", "o_env_req_ready", "o_env_rsp_valid", "o_dac_tdata"):
-            value = read_unsigned(getattr(dut, name), name, "reset")
-            assert value == 0, f"{self.name}: {name} is {value:#x} during reset"
+        if item.idle:
+            self.idle_inputs()
+            return
+        dut.i_word.value = item.word
+        dut.i_running.value = int(item.running)
+        dut.i_preroll.value = int(item.preroll)
+        dut.i_stop.value = int(item.stop)
+        dut.i_fb_start.value = item.fb_start
+        dut.i_play_cmd.value = item.play
+        dut.i_freq_cmd.value = item.freq
+        dut.i_phase_cmd.value = item.phase
+        if item.waves is not None:
+            dut.i_wave_table.value = item.waves
 
-    def _sample_common(self, cycle):
-        dut = self.dut
-        tvalid = read_unsigned(dut.o_dac_tvalid, "o_dac_tvalid", cycle)
-        assert tvalid == 1, f"{self.name}: o_dac_tvalid low in cycle {cycle}"
-        return read_unsigned(dut.o_dac_tdata, "o_dac_tdata", cycle)
 
-    async def load(self, envelope, readback=8):
-        """Write a whole envelope through the access port while idle, then read some words back."""
-        dut = self.dut
-        self.envelope = list(envelope)
-        cycles = 0
-        for addr in range(ENV_WORDS):
-            data = self.envelope[SAMPLES_PER_WORD * addr : SAMPLES_PER_WORD * (addr + 1)]
-            value = pack_env_word(data) | (1 << ENV_VALID_BIT) | (1 << ENV_WRITE_BIT)
-            value |= addr << ENV_ADDR_BIT
-            dut.i_env_req.value = value
-            for wait in range(ACCESS_LIMIT):
-                await ReadOnly()
-                cycles += 1
-                tdata = self._sample_common(f"load {cycles}")
-                assert tdata == 0, f"{self.name}: DAC word {tdata:#x} while idle"
-                accepted = read_unsigned(dut.o_env_req_ready, "o_env_req_ready", cycles)
-                await RisingEdge(dut.i_clk)
-                if accepted:
-                    break
+class ReadyDriver(uvm_driver):
+    """Drives DAC tready, high until the plan says otherwise."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    async def run_phase(self):
+        self.dut.i_dac_tready.value = 1
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            await self.clock.to_cycle(item.cycle)
+            self.dut.i_dac_tready.value = int(item.ready)
+            self.seq_item_port.item_done()
+
+
+class EnvDriver(uvm_driver):
+    """Offers envelope accesses one at a time and records on each request when it
+    was offered, accepted or withdrawn. The port is idle in every cycle without an
+    offer."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    def idle(self):
+        self.dut.i_env_req.value = 0
+
+    def due(self, item):
+        if item.load:
+            return self.clock.ready_edge is not None and self.clock.edge() >= self.clock.ready_edge
+        cycle = self.clock.cycle()
+        return cycle is not None and (item.request.not_before <= cycle or cycle > item.last_cycle)
+
+    async def run_phase(self):
+        clk = self.dut.i_clk
+        self.idle()
+        item = None
+        while True:
+            if item is None:
+                item = await self.seq_item_port.get_next_item()
+                # Offer right after an edge only
+                await RisingEdge(clk)
+            while not self.due(item):
+                self.idle()
+                await RisingEdge(clk)
+            if item.load:
+                await self.load(item)
             else:
-                raise AssertionError(f"{self.name}: envelope write {addr} not accepted while idle")
-        dut.i_env_req.value = 0
-        print(f"{self.name}: loaded {ENV_WORDS} envelope words in {cycles} idle cycles")
+                await self.offer(item)
+            self.seq_item_port.item_done()
 
-    async def execute(self, plan):
-        """Drive every cycle of the plan, record DAC words and events."""
+            # Take the next access at the next edge, or leave the port idle
+            await RisingEdge(clk)
+            found, item = self.seq_item_port.try_next_item()
+            if not found:
+                self.idle()
+                item = None
+
+    async def load(self, item):
+        """Offer a write while idle until it is accepted."""
         dut = self.dut
-        self.dac = {}
-        self.collisions = []
-        self.stalls = []
-        self.responses = []
-        self.stray_ready = []
-        requests = sorted(plan.requests, key=lambda r: r.not_before)
-        pending = 0
-        waves = None
-        for cycle, (word, running, stop, _, preroll) in enumerate(plan.cycles):
-            # Drive the timebase and the starts and commands for this cycle
-            await RisingEdge(dut.i_clk)
-            dut.i_word.value = word
-            dut.i_running.value = int(running)
-            dut.i_preroll.value = int(preroll)
-            dut.i_stop.value = int(stop)
-            junk = plan.rng.getrandbits(CMD_W - 1) if plan.junk else 0
-            if cycle in plan.feedback:
-                dut.i_fb_start.value = pack_start(*plan.feedback[cycle])
-            else:
-                dut.i_fb_start.value = (junk & 0x7F) if plan.junk else 0
-            for handle, table in (
-                (dut.i_play_cmd, plan.plays),
-                (dut.i_freq_cmd, plan.freqs),
-                (dut.i_phase_cmd, plan.phases),
-            ):
-                if cycle in table:
-                    target, offset, arg = table[cycle]
-                    handle.value = pack_cmd(target, offset, arg)
-                else:
-                    handle.value = junk
-            table = plan.waves_at(cycle)
-            if table is not waves:
-                dut.i_wave_table.value = pack_waves(table)
-                waves = table
-            dut.i_dac_tready.value = int(cycle not in plan.tready_low)
-
-            # Offer the oldest envelope request that is due, for ENV_WAIT cycles at most, as the
-            # register file does
-            request = None
-            if pending < len(requests) and requests[pending].not_before <= cycle:
-                request = requests[pending]
-                if request.presented is None:
-                    request.presented = cycle
-                dut.i_env_req.value = pack_request(request)
-            else:
-                dut.i_env_req.value = 0
-
-            # Record the DAC word and events
+        request = item.request
+        dut.i_env_req.value = pack_request(request)
+        for _ in range(ACCESS_LIMIT):
             await ReadOnly()
-            self.dac[cycle] = self._sample_common(cycle)
-            if read_unsigned(dut.o_collision, "o_collision", cycle):
-                self.collisions.append(cycle)
-            if read_unsigned(dut.o_dac_stall, "o_dac_stall", cycle):
-                self.stalls.append(cycle)
-            ready = read_unsigned(dut.o_env_req_ready, "o_env_req_ready", cycle)
-            if request is not None and ready:
+            item.waited += 1
+            if read_unsigned(dut.o_env_req_ready, "o_env_req_ready", f"load {request.addr}"):
+                return
+            await RisingEdge(dut.i_clk)
+        raise AssertionError(f"{item.get_name()}: envelope write {request.addr} not accepted while idle")
+
+    async def offer(self, item):
+        """Offer a plan access for ENV_WAIT cycles at most, as the register file does."""
+        dut = self.dut
+        request = item.request
+        if self.clock.cycle() > item.last_cycle:
+            return
+        request.presented = self.clock.cycle()
+        dut.i_env_req.value = pack_request(request)
+        while True:
+            await ReadOnly()
+            cycle = self.clock.cycle()
+            if read_unsigned(dut.o_env_req_ready, "o_env_req_ready", cycle):
                 request.accepted = cycle
-                pending += 1
-            elif request is not None and cycle - request.presented == ENV_WAIT - 1:
+                return
+            if cycle - request.presented == ENV_WAIT - 1:
                 request.withdrawn = cycle
-                pending += 1
-            elif ready:
-                self.stray_ready.append(cycle)
-            if read_unsigned(dut.o_env_rsp_valid, "o_env_rsp_valid", cycle):
-                rdata = read_unsigned(dut.o_env_rsp_rdata, "o_env_rsp_rdata", cycle)
-                self.responses.append((cycle, rdata))
-        await RisingEdge(dut.i_clk)
-        self._idle_inputs()
-        dut.i_env_req.value = 0
-        print(f"{self.name}: drove {len(plan.cycles)} cycles, {len(plan.runs)} runs")
+                return
+            if cycle >= item.last_cycle:
+                return
+            await RisingEdge(dut.i_clk)
 
-    def check(self, plan, reference=None):
-        """Compare every DAC word and event with the reference, print figures."""
-        reference = reference or PlayerReference(plan, self.envelope)
-        problems = []
-        worst = 0.0
-        played_total = 0
-        zero_total = 0
-        racing_total = 0
-        running_cycles = {}
-        # Compare running words sample by sample
-        for run in plan.runs:
-            ideal, played, alternative = reference.run_samples(run)
-            racing_total += int(np.sum(~np.isnan(alternative)))
-            for word in range(run.stop_word + 1):
-                running_cycles[run.cycle(word)] = (run, word)
-            for word in range(run.stop_word + 1):
-                cycle = run.cycle(word)
-                got = unpack_samples(self.dac[cycle])
-                span = slice(SAMPLES_PER_WORD * word, SAMPLES_PER_WORD * (word + 1))
-                want = ideal[span]
-                mask = played[span]
-                alt = alternative[span]
-                error = np.where(mask, np.abs(got - want), 0.0)
-                alt_error = np.where(mask & ~np.isnan(alt), np.abs(got - np.nan_to_num(alt)), np.inf)
-                error = np.minimum(error, alt_error)
-                bad = (mask & (error > dsp.PLAYER_TOLERANCE)) | (~mask & (got != 0))
-                played_total += int(mask.sum())
-                zero_total += int((~mask).sum())
-                if mask.any():
-                    worst = max(worst, float(error[mask].max()))
-                for lane in np.nonzero(bad)[0]:
-                    sample = SAMPLES_PER_WORD * word + int(lane)
-                    what = f"{want[lane]:.2f}" if mask[lane] else "0 (not played)"
-                    problems.append(
-                        f"run {run.index} word {word} offset {lane} (sample {sample}): "
-                        f"expected {what}, seen {int(got[lane])}"
-                    )
-        # Check zeros while not running
-        for cycle, value in self.dac.items():
-            if cycle not in running_cycles and value != 0:
-                word = plan.cycles[cycle][0]
-                problems.append(f"cycle {cycle} (word {word}, not running): DAC word {value:#034x}")
 
-        problems += self._check_collisions(plan, reference)
-        problems += self._check_stalls(plan)
-        problems += self._check_accesses(plan)
+# Monitors
 
-        print(
-            f"{self.name}: {len(reference.played_starts)} pulses, {played_total} played samples, "
-            f"worst error {worst:.2f} LSB (tolerance {dsp.PLAYER_TOLERANCE}), "
-            f"{zero_total} unplayed samples and {len(self.dac) - len(running_cycles)} idle words checked"
-        )
-        if racing_total:
-            print(f"{self.name}: {racing_total} samples raced an envelope write, old or new accepted")
-        for line in problems[:40]:
-            print(f"{self.name}: MISMATCH {line}")
-        if len(problems) > 40:
-            print(f"{self.name}: ... {len(problems) - 40} more")
-        assert not problems, f"{self.name}: {len(problems)} mismatches against the reference"
-        return reference
 
-    def _check_collisions(self, plan, reference):
-        """Pair collision pulses with feedback and PLAY pairs in order, at one fixed delay."""
-        pairs = sorted(run.cycle(word) for run, word in reference.collisions)
-        if not pairs and not self.collisions:
-            return []
-        if len(pairs) != len(self.collisions):
-            return [f"{len(self.collisions)} collision pulses for {len(pairs)} feedback and PLAY pairs"]
-        delays = Counter(pulse - cycle for pulse, cycle in zip(self.collisions, pairs))
-        if len(delays) != 1 or not -CMD_LEAD <= next(iter(delays)) <= 0:
-            return [f"collision pulses at delays {sorted(delays.items())} from their pulse words"]
-        print(
-            f"{self.name}: {len(pairs)} collision pulses for {len(pairs)} feedback and PLAY pairs, "
-            f"each in the cycle of word T {next(iter(delays)):+d}"
-        )
-        return []
+class ResetFollower:
+    """i_rst_n as sampled by the latest edge and by the edge before it.
 
-    def _check_stalls(self, plan):
-        # Stalls count in running cycles outside the pre-roll
-        low = sorted(c for c in plan.tready_low if plan.cycles[c][1] and not plan.cycles[c][4])
-        if not low and not self.stalls:
-            return []
-        if len(low) != len(self.stalls):
-            return [f"{len(self.stalls)} DAC stall pulses for {len(low)} running cycles with tready low"]
-        delays = Counter(s - c for s, c in zip(self.stalls, low))
-        if len(delays) != 1:
-            return [f"DAC stall pulses at varying delays from tready low: {sorted(delays.items())}"]
-        print(
-            f"{self.name}: {len(self.stalls)} DAC stall pulses for {len(low)} running cycles with tready low "
-            f"(of {len(plan.tready_low)} low cycles), delay {next(iter(delays))} cycles"
-        )
-        return []
+    The value read after edge k is the one that edge k + 1 samples, because the
+    drivers change i_rst_n right after an edge only."""
 
-    def _check_accesses(self, plan):
-        if not plan.requests:
-            return []
-        problems = []
-        memory = [tuple(self.envelope[8 * a : 8 * a + 8]) for a in range(ENV_WORDS)]
-        reads = []
-        waits = []
-        placed = Counter()
-        withdrawn = Counter()
-        done = [r for r in plan.requests if r.accepted is not None or r.withdrawn is not None]
-        for request in sorted(done, key=lambda r: r.accepted if r.accepted is not None else r.withdrawn):
-            what = "write" if request.write else "read"
-            bank = request.addr & 1
-            if request.accepted is None:
-                # A withdrawn request must leave the RAM and the read port untouched
-                withdrawn[(what, bank)] += 1
+    def __init__(self, handle):
+        self.handle = handle
+        self.before = None
+        self.now = None
+        self.next = read_or_none(handle) == 0
+
+    def advance(self):
+        self.before, self.now = self.now, self.next
+        self.next = read_or_none(self.handle) == 0
+
+    @property
+    def quiet(self):
+        """Outputs must be at their reset values: reset sampled by two edges in a row."""
+        return bool(self.now and self.before)
+
+    @property
+    def out_of_reset(self):
+        return self.now is False
+
+
+class DacMonitor(uvm_monitor):
+    """Publishes the DAC port and the event outputs after every edge. Checks that
+    they are zero in reset, and that tvalid is high and every bit is known out of it."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+        self.ap = uvm_analysis_port("ap", self)
+
+    async def run_phase(self):
+        dut = self.dut
+        await ReadOnly()
+        reset = ResetFollower(dut.i_rst_n)
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            reset.advance()
+            edge = self.clock.edge()
+            where = f"edge {edge}" if self.clock.cycle() is None else f"cycle {self.clock.cycle()}"
+            if reset.quiet:
+                for name in ("o_dac_tvalid", "o_dac_tdata"):
+                    value = read_unsigned(getattr(dut, name), name, "reset")
+                    assert value == 0, f"{name} is {value:#x} during reset"
+            if not reset.out_of_reset:
                 continue
-            placed[(what, bank)] += 1
-            waits.append(request.accepted - request.presented)
-            if request.accepted - request.presented >= ENV_WAIT:
-                problems.append(f"envelope {what} of word {request.addr} accepted after it was withdrawn")
-            if request.write:
-                memory[request.addr] = request.data
-            else:
-                reads.append((request, memory[request.addr]))
-        missing = [r for r in plan.requests if r not in done]
-        if missing:
-            problems.append(f"{len(missing)} envelope accesses never offered, first word {missing[0].addr}")
-        if len(self.responses) != len(reads):
-            problems.append(f"{len(self.responses)} read responses for {len(reads)} accepted reads")
-        latencies = Counter()
-        for (request, expected), (cycle, rdata) in zip(reads, self.responses):
-            latencies[cycle - request.accepted] += 1
-            request.response = cycle
-            request.rdata = unpack_env_word(rdata)
-            if request.rdata != expected:
-                problems.append(f"read of word {request.addr}: {request.rdata} expected {expected}")
-        if len(latencies) > 1:
-            problems.append(f"read latency not fixed: {sorted(latencies.items())}")
-        if plan.all_placed and sum(withdrawn.values()):
-            problems.append(f"{sum(withdrawn.values())} accesses withdrawn after {ENV_WAIT} cycles, none expected")
-        if self.stray_ready:
-            problems.append(f"o_env_req_ready high without a request in {len(self.stray_ready)} cycles,"
-                            f" first {self.stray_ready[0]}")
-        self.read_latencies = sorted(latencies)
-        self.access_waits = waits
-        self.placed = placed
-        self.withdrawn = withdrawn
-        print(
-            f"{self.name}: {len(waits)} envelope accesses placed, waits {min(waits, default=0)} to "
-            f"{max(waits, default=0)} cycles, {len(reads)} reads with latency {sorted(latencies)}"
-        )
-        for (what, bank) in sorted(set(placed) | set(withdrawn)):
-            print(f"{self.name}: bank {bank} {what}s: {placed[(what, bank)]} placed,"
-                  f" {withdrawn[(what, bank)]} withdrawn after {ENV_WAIT} cycles")
-        return problems
+            tvalid = read_unsigned(dut.o_dac_tvalid, "o_dac_tvalid", where)
+            assert tvalid == 1, f"o_dac_tvalid low in {where}"
+            self.ap.write(DacSample(
+                edge, reset.now, reset.before, tvalid,
+                read_unsigned(dut.o_dac_tdata, "o_dac_tdata", where),
+                read_unsigned(dut.o_collision, "o_collision", where),
+                read_unsigned(dut.o_dac_stall, "o_dac_stall", where)))
 
 
-async def watchdog(clock, limit, name):
-    """Fail the test when it runs past its cycle budget."""
-    for _ in range(limit):
-        await RisingEdge(clock)
-    raise AssertionError(f"{name}: cycle watchdog expired after {limit} cycles")
+class EnvMonitor(uvm_monitor):
+    """Publishes the envelope access port after every edge out of reset. Checks that
+    ready and the response are low in reset and known out of it."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+        self.ap = uvm_analysis_port("ap", self)
+
+    async def run_phase(self):
+        dut = self.dut
+        await ReadOnly()
+        reset = ResetFollower(dut.i_rst_n)
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            reset.advance()
+            edge = self.clock.edge()
+            where = f"edge {edge}" if self.clock.cycle() is None else f"cycle {self.clock.cycle()}"
+            if reset.quiet:
+                for name in ("o_env_req_ready", "o_env_rsp_valid"):
+                    value = read_unsigned(getattr(dut, name), name, "reset")
+                    assert value == 0, f"{name} is {value:#x} during reset"
+            if not reset.out_of_reset:
+                continue
+            request = read_unsigned(dut.i_env_req, "i_env_req", where)
+            ready = read_unsigned(dut.o_env_req_ready, "o_env_req_ready", where)
+            rsp_valid = read_unsigned(dut.o_env_rsp_valid, "o_env_rsp_valid", where)
+            rdata = read_unsigned(dut.o_env_rsp_rdata, "o_env_rsp_rdata", where) if rsp_valid else None
+            self.ap.write(EnvSample(edge, reset.now, reset.before, request, ready, rsp_valid, rdata))
 
 
-async def guarded(dut, body, limit, name):
-    """Run a test body under a cycle watchdog."""
-    await select(body, watchdog(dut.i_clk, limit, name))
+# Agents
 
 
-async def run_plan(dut, plan, envelope):
-    """Reset, load the envelope, drive the plan under a watchdog and compare."""
-    bench = PlayerBench(dut, plan.name)
-    holder = {}
+class ControlAgent(uvm_agent):
+    """Timebase, starts, commands and waveform table."""
 
-    async def body():
-        await bench.reset()
-        await bench.load(envelope)
-        await bench.execute(plan)
-        holder["reference"] = bench.check(plan)
+    def build_phase(self):
+        super().build_phase()
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = ControlDriver("driver", self)
 
-    limit = RESET_CYCLES + ENV_WORDS * ACCESS_LIMIT + len(plan.cycles) + 100
-    await guarded(dut, body(), limit, plan.name)
-    return bench, holder["reference"]
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+
+
+class DacAgent(uvm_agent):
+    """DAC port: tready driver and the monitor of the samples and events."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = ReadyDriver("driver", self)
+        self.monitor = DacMonitor("monitor", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+
+
+class EnvAgent(uvm_agent):
+    """Envelope access port."""
+
+    def build_phase(self):
+        super().build_phase()
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = EnvDriver("driver", self)
+        self.monitor = EnvMonitor("monitor", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
