@@ -1,15 +1,24 @@
-"""Sequencer testbench harness: drives a schedule and checks every output cycle."""
+"""Sequencer agents: items, drivers and monitors of the timebase and sequencer ports."""
 
 import os
-from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-
-from seq_ref import TAG_MASK, run_reference
+from cocotb.utils import get_sim_time
+from pyuvm import (
+    ConfigDB,
+    uvm_agent,
+    uvm_analysis_port,
+    uvm_driver,
+    uvm_monitor,
+    uvm_sequence_item,
+    uvm_sequencer,
+    uvm_transaction,
+)
 
 RESET_CYCLES = 4
+CLOCK_NS = 2
 CMD_W = 60
 WAIT_W = 72
 WINDOW_W = 160
@@ -49,111 +58,241 @@ def decode_window(value):
             [field(value, 16 * offset, 16) for offset in range(8)])
 
 
-def expected_payload(command):
-    instr = command.instr
-    if command.kind == "window":
-        return instr.arg & 0xFFFF
-    if command.kind == "wait":
-        arg = instr.arg
-        return (instr.tone_mask & 0xFFFF, arg & 0x3F, (arg >> 8) & 0x3F, (arg >> 16) & 0xFFFF)
-    return instr.arg & 0xFFFFFFFF
+class BenchClock:
+    """Starts i_clk and numbers its rising edges from the simulation time.
 
-
-class SequencerBench:
-    """Runs etq_timebase and etq_sequencer through a schedule and compares with the reference."""
+    Edge n is the n-th rising edge since the clock started. Cycle k of a run is
+    driven right after edge origin + k and sampled before the next edge, so every
+    driver and monitor finds its cycle from the time alone."""
 
     def __init__(self, dut):
         self.dut = dut
-        self.n_tones, self.n_drive = build()
-        self.n_queues = self.n_tones + self.n_drive
-        dut.i_rst_n.value = 0
-        self._quiet()
-        cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start(start_high=False))
+        self.period_ps = CLOCK_NS * 1000
+        self.start_ps = None
+        self.origin = None
+        self.length = 0
 
-    def _quiet(self):
+    def start(self):
+        self.start_ps = round(get_sim_time(unit="ps"))
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+
+    def edge(self):
+        elapsed = round(get_sim_time(unit="ps")) - self.start_ps - self.period_ps // 2
+        return 0 if elapsed < 0 else elapsed // self.period_ps + 1
+
+    def cycle(self):
+        """Cycle of the run in progress at the latest edge, or None outside every run."""
+        if self.origin is None:
+            return None
+        cycle = self.edge() - self.origin
+        return cycle if 0 <= cycle < self.length else None
+
+    async def to_cycle(self, cycle):
+        """Wait for the edge of cycle `cycle` of the run. Fails when that edge has passed."""
+        while self.edge() < self.origin + cycle:
+            await RisingEdge(self.dut.i_clk)
+        if self.edge() != self.origin + cycle:
+            raise AssertionError(f"driver out of step: cycle {cycle} due, now at edge "
+                                 f"{self.edge() - self.origin} of the run")
+
+
+# Items
+
+
+class ResetItem(uvm_sequence_item):
+    """Hold i_rst_n low, with START and STOP low, for RESET_CYCLES edges."""
+
+    def __init__(self, name="reset"):
+        super().__init__(name)
+
+
+class ControlItem(uvm_sequence_item):
+    """START and STOP pulses of one cycle, out of reset."""
+
+    def __init__(self, name, cycle, start=False, stop=False):
+        super().__init__(name)
+        self.cycle = cycle
+        self.start = start
+        self.stop = stop
+
+
+class PushItem(uvm_sequence_item):
+    """The push port in one cycle. Without a push only valid is lowered, and the
+    queue and instruction fields keep their last values, unless `quiet` clears them."""
+
+    def __init__(self, name, cycle, queue=None, instr=None, quiet=False):
+        super().__init__(name)
+        self.cycle = cycle
+        self.queue = queue
+        self.instr = instr
+        self.quiet = quiet
+
+
+class OutcomeItem(uvm_sequence_item):
+    """Branch outcomes of every drive channel in one cycle, packed as etq_outcome_t."""
+
+    def __init__(self, name, cycle, outcome):
+        super().__init__(name)
+        self.cycle = cycle
+        self.outcome = outcome
+
+
+# Transactions published by the monitors
+
+
+class TimebaseSample(uvm_transaction):
+    """The timebase outputs in one cycle of a run."""
+
+    def __init__(self, cycle, values):
+        super().__init__("timebase")
+        self.cycle = cycle
+        # word, running, start, preroll, stop, stopping, idle, start_held
+        self.values = values
+
+
+class CommandSample(uvm_transaction):
+    """Commands on every bus and the LATE and ILLEGAL events in one cycle of a run."""
+
+    def __init__(self, cycle, commands, late, illegal):
+        super().__init__("commands")
+        self.cycle = cycle
+        self.commands = commands
+        self.late = late
+        self.illegal = illegal
+
+
+# Drivers
+
+
+class ControlDriver(uvm_driver):
+    """Drives reset and the START and STOP pulses of the timebase."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    def quiet(self):
+        self.dut.i_start.value = 0
+        self.dut.i_stop.value = 0
+
+    async def run_phase(self):
+        self.dut.i_rst_n.value = 0
+        self.quiet()
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            if isinstance(item, ResetItem):
+                self.dut.i_rst_n.value = 0
+                self.quiet()
+                for _ in range(RESET_CYCLES):
+                    await RisingEdge(self.dut.i_clk)
+            else:
+                await self.clock.to_cycle(item.cycle)
+                self.dut.i_rst_n.value = 1
+                self.dut.i_start.value = int(item.start)
+                self.dut.i_stop.value = int(item.stop)
+            self.seq_item_port.item_done()
+
+
+class PushDriver(uvm_driver):
+    """Drives the push port as the register file does on a PUSH3 write."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    def quiet(self):
         dut = self.dut
-        dut.i_start.value = 0
-        dut.i_stop.value = 0
         dut.i_push_valid.value = 0
         dut.i_push_queue.value = 0
         dut.i_push_instr.value = 0
         dut.i_clear.value = 0
-        dut.i_outcome.value = 0
 
-    async def run(self, schedule, cycles, name):
-        """Drive the schedule for cycles cycles after reset and check every output."""
+    async def run_phase(self):
+        self.quiet()
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            await self.clock.to_cycle(item.cycle)
+            if item.quiet:
+                self.quiet()
+            elif item.instr is None:
+                self.dut.i_push_valid.value = 0
+            else:
+                self.dut.i_push_valid.value = 1
+                self.dut.i_push_queue.value = item.queue
+                self.dut.i_push_instr.value = item.instr.pack()
+            self.seq_item_port.item_done()
+
+
+class OutcomeDriver(uvm_driver):
+    """Drives the branch outcomes as the branch unit does."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+
+    async def run_phase(self):
+        self.dut.i_outcome.value = 0
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            await self.clock.to_cycle(item.cycle)
+            self.dut.i_outcome.value = item.outcome
+            self.seq_item_port.item_done()
+
+
+# Monitors
+
+
+class TimebaseMonitor(uvm_monitor):
+    """Publishes the timebase outputs in every cycle of a run."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+        self.ap = uvm_analysis_port("ap", self)
+
+    async def run_phase(self):
         dut = self.dut
-        dut._log.info("%s: %d cycles, %d pushes", name, cycles, len(schedule.pushes))
-        dut.i_rst_n.value = 0
-        self._quiet()
-        for _ in range(RESET_CYCLES):
+        while True:
             await RisingEdge(dut.i_clk)
-        tb_ref, queues = run_reference(schedule, self.n_tones, self.n_drive, cycles)
-
-        seen_tb = []
-        seen_cmds = []
-        seen_late = []
-        seen_illegal = []
-        for cycle in range(cycles):
-            await RisingEdge(dut.i_clk)
-            dut.i_rst_n.value = 1
-            self._drive(schedule, cycle)
             await ReadOnly()
-            seen_tb.append(self._sample_timebase(cycle))
-            seen_cmds += self._sample_commands(cycle)
-            late = read(dut.o_late, "o_late", cycle)
-            illegal = read(dut.o_illegal, "o_illegal", cycle)
-            seen_late += [(cycle, q) for q in range(self.n_queues) if late >> q & 1]
-            seen_illegal += [(cycle, q) for q in range(self.n_queues) if illegal >> q & 1]
-            if cycle and cycle % 2000 == 0:
-                dut._log.info("%s: cycle %d", name, cycle)
-        await RisingEdge(dut.i_clk)
-        self._quiet()
-
-        self._check_timebase(name, tb_ref, seen_tb)
-        expected_cmds = []
-        expected_late = []
-        expected_illegal = []
-        for ref in queues:
-            for command in ref.commands:
-                expected_cmds.append((command.cycle, ref.queue, command.kind,
-                                      command.word & TAG_MASK, command.offset,
-                                      expected_payload(command)))
-            expected_late += [(cycle, ref.queue) for cycle in ref.late_cycles if cycle < cycles]
-            expected_illegal += [(cycle, ref.queue) for cycle in ref.illegal_cycles
-                                 if cycle < cycles]
-        compare(name, "commands", expected_cmds, seen_cmds)
-        compare(name, "LATE events", expected_late, seen_late)
-        compare(name, "ILLEGAL events", expected_illegal, seen_illegal)
-        dut._log.info("%s: %d commands, %d LATE, %d ILLEGAL, all as the reference", name,
-                      len(seen_cmds), len(seen_late), len(seen_illegal))
-        return tb_ref, queues
-
-    def _drive(self, schedule, cycle):
-        dut = self.dut
-        dut.i_start.value = int(cycle in schedule.starts)
-        dut.i_stop.value = int(cycle in schedule.stops)
-        if cycle in schedule.pushes:
-            queue, instr = schedule.pushes[cycle]
-            dut.i_push_valid.value = 1
-            dut.i_push_queue.value = queue
-            dut.i_push_instr.value = instr.pack()
-        else:
-            dut.i_push_valid.value = 0
-        outcome = 0
-        for channel, (taken, timed_out) in schedule.outcomes.get(cycle, {}).items():
-            outcome |= (4 | int(taken) << 1 | int(timed_out)) << (OUTCOME_W * channel)
-        dut.i_outcome.value = outcome
-
-    def _sample_timebase(self, cycle):
-        dut = self.dut
-        return (read(dut.o_word, "o_word", cycle), read(dut.o_running, "o_running", cycle),
+            cycle = self.clock.cycle()
+            if cycle is None:
+                continue
+            self.ap.write(TimebaseSample(cycle, (
+                read(dut.o_word, "o_word", cycle), read(dut.o_running, "o_running", cycle),
                 read(dut.o_start, "o_start", cycle), read(dut.o_preroll, "o_preroll", cycle),
                 read(dut.o_stop, "o_stop", cycle), read(dut.o_stopping, "o_stopping", cycle),
-                read(dut.o_idle, "o_idle", cycle),
-                read(dut.o_start_held, "o_start_held", cycle))
+                read(dut.o_idle, "o_idle", cycle), read(dut.o_start_held, "o_start_held", cycle))))
 
-    def _sample_commands(self, cycle):
+
+class CommandMonitor(uvm_monitor):
+    """Decodes every valid command on the window, tone, drive and wait buses, and
+    the LATE and ILLEGAL events, in every cycle of a run."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock = ConfigDB().get(self, "", "CLOCK")
+        self.ap = uvm_analysis_port("ap", self)
+        self.n_tones, self.n_drive = build()
+        self.n_queues = self.n_tones + self.n_drive
+
+    async def run_phase(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle = self.clock.cycle()
+            if cycle is None:
+                continue
+            commands = self.sample_commands(cycle)
+            late = read(dut.o_late, "o_late", cycle)
+            illegal = read(dut.o_illegal, "o_illegal", cycle)
+            self.ap.write(CommandSample(
+                cycle, commands,
+                [(cycle, q) for q in range(self.n_queues) if late >> q & 1],
+                [(cycle, q) for q in range(self.n_queues) if illegal >> q & 1]))
+
+    def sample_commands(self, cycle):
         dut = self.dut
         seen = []
         windows = read(dut.o_window_cmd, "o_window_cmd", cycle)
@@ -180,25 +319,41 @@ class SequencerBench:
                 seen.append((cycle, self.n_tones + channel, "wait", word, offset, payload))
         return seen
 
-    def _check_timebase(self, name, tb_ref, seen):
-        names = ("word", "running", "start", "preroll", "stop", "stopping", "idle", "start_held")
-        errors = []
-        for cycle, (ref, got) in enumerate(zip(tb_ref, seen)):
-            want = (ref.word, int(ref.running), int(ref.start), int(ref.preroll), int(ref.stop),
-                    int(ref.stopping), int(ref.idle), int(ref.start_held))
-            for label, a, b in zip(names, want, got):
-                if a != b:
-                    errors.append(f"cycle {cycle}: {label} expected {a:#x}, seen {b:#x}")
-        assert not errors, f"{name}: timebase differs in {len(errors)} places: " + "; ".join(
-            errors[:8])
+
+# Agents
 
 
-def compare(name, what, expected, seen):
-    want = Counter(expected)
-    got = Counter(seen)
-    missing = sorted((want - got).elements())
-    extra = sorted((got - want).elements())
-    assert not missing and not extra, (
-        f"{name}: {what} differ; expected but not seen {missing[:6]}"
-        f"{' ...' if len(missing) > 6 else ''}; seen but not expected {extra[:6]}"
-        f"{' ...' if len(extra) > 6 else ''}")
+class ActiveAgent(uvm_agent):
+    """A sequencer and the class's driver, and the class's monitors if any."""
+
+    driver_type = None
+    monitor_types = {}
+
+    def build_phase(self):
+        super().build_phase()
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = self.driver_type("driver", self)
+        self.monitors = {name: kind(name, self) for name, kind in self.monitor_types.items()}
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+
+
+class ControlAgent(ActiveAgent):
+    """Reset and the timebase's START and STOP, with the monitor of its outputs."""
+
+    driver_type = ControlDriver
+    monitor_types = {"monitor": TimebaseMonitor}
+
+
+class PushAgent(ActiveAgent):
+    """The push port of the queues, with the monitor of what they issue."""
+
+    driver_type = PushDriver
+    monitor_types = {"monitor": CommandMonitor}
+
+
+class OutcomeAgent(ActiveAgent):
+    """The branch outcomes."""
+
+    driver_type = OutcomeDriver
