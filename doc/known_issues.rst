@@ -21,11 +21,6 @@ Not built yet
        gate-level test from X
      - Not written yet. The design had to reach its final windowing and
        timing first, which ``make synth`` now shows for both builds.
-   * - Unit testbenches not yet on pyuvm
-     - The unit testbenches of the branch unit, the pulse player, the readout
-       line, the result paths, the result stream and the sequencer are still
-       plain cocotb tests. Every top-level test and the boxcar, NCO and
-       register testbenches run on pyuvm.
    * - Arm and queue rules in simulation
      - The formal checkers of arms against outcomes (``etq_arm_rules``) and
        of pushes against deliveries (``etq_queue_rules``) rely on
@@ -91,6 +86,12 @@ Weaknesses
        and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
        one tone and two table entries, and the result stream and result path
        proofs see drops and long backlogs only in their cover runs.
+   * - Unit bench agents
+     - The boxcar, readout line, result path and result stream benches drive
+       all inputs of their unit from one driver, and every unit bench feeds
+       its reference from the scenario's items rather than from a monitor of
+       the input pins, so an input that a driver applies wrongly shows only
+       as a mismatch at the outputs.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
