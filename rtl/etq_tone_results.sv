@@ -27,7 +27,6 @@ module etq_tone_results
   // write must see the old set, so the serial path must sample the set no later than 32 cycles
   // after the close word.
   localparam int COMMIT_OLD = 32;
-  localparam int SERIAL_AGE_MAX = COMMIT_OLD;
 
   typedef struct packed {
     logic [TAG_W-1:0]    word;
@@ -201,7 +200,7 @@ module etq_tone_results
 
   a_serial_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queued.valid |-> serial_age >= 0 && int'(serial_age) <= SERIAL_AGE_MAX);
+      queued.valid |-> serial_age >= 0 && int'(serial_age) <= COMMIT_OLD);
 
   // A marker meets the decision of its own window
   a_marker_decision :
