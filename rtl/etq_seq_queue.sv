@@ -13,7 +13,7 @@ module etq_seq_queue
     input  logic                                i_issue_enable,
     input  logic                                i_dispatch_enable,
     input  logic                                i_stop,
-    input  logic                                i_running,
+    input  logic                                i_word_advancing,
     input  logic            [ WORD_COUNT_W-1:0] i_word_next,
     input  logic                                i_word_next_negative,
     input  logic            [       HIGH_W-1:0] i_word_next_high_plus,
@@ -141,14 +141,14 @@ module etq_seq_queue
   endfunction
 
   // Compare once against the next cycle's word, so issue only reads flags. That word is
-  // W+1 while running and -LEAD otherwise. Only the low six bits are subtracted, and the high
-  // bits are compared with the next word's and their successor, so no carry chain is long.
-  // Instruction words are never negative, so while the pre-roll makes the next word
-  // negative, none lies before it and only words below 64 can be in range.
+  // W+1 while the word advances and -LEAD otherwise. Only the low NEAR_W bits are subtracted,
+  // and the high bits are compared with the next word's and their successor, so no carry
+  // chain is long. Instruction words are never negative, so while the pre-roll makes the
+  // next word negative, none lies before it and only words below 2**NEAR_W can be in range.
   function automatic reach_t reach(
       input logic [WORD_COUNT_W-1:0] word, input logic [WORD_COUNT_W-1:0] word_next,
       input logic word_next_negative, input logic [HIGH_W-1:0] word_next_high_plus,
-      input logic running);
+      input logic advancing);
     logic   [  NEAR_W:0] low_diff;
     logic                borrow;
     logic   [HIGH_W-1:0] high;
@@ -168,7 +168,7 @@ module etq_seq_queue
 
     // Take W as -LEAD while idle or draining
     in_idle_range = word[WORD_COUNT_W-1:RANGE_W] == '0;
-    if (running) begin
+    if (advancing) begin
       result.late    = ahead || (in_range && (low_diff[RANGE_W-1:0] < RANGE_W'(LEAD)));
       result.at_lead = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD)));
       result.due     = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD)));
@@ -381,16 +381,26 @@ module etq_seq_queue
   assign read_slot = decode(forward_r ? i_push_instr : ram_rdata);
 
   always_comb begin
-    read_reach =
-        reach(read_slot.word, i_word_next, i_word_next_negative, i_word_next_high_plus, i_running);
-    main_first_reach = reach(main_slot_r[0].word, i_word_next, i_word_next_negative,
-                             i_word_next_high_plus, i_running);
-    main_second_reach = reach(main_slot_r[1].word, i_word_next, i_word_next_negative,
-                              i_word_next_high_plus, i_running);
+    read_reach = reach(read_slot.word, i_word_next, i_word_next_negative, i_word_next_high_plus,
+                       i_word_advancing);
+    main_first_reach = reach(
+      main_slot_r[0].word,
+      i_word_next,
+      i_word_next_negative,
+      i_word_next_high_plus,
+      i_word_advancing
+    );
+    main_second_reach = reach(
+      main_slot_r[1].word,
+      i_word_next,
+      i_word_next_negative,
+      i_word_next_high_plus,
+      i_word_advancing
+    );
     alt_first_reach = reach(alt_slot_r[0].word, i_word_next, i_word_next_negative,
-                            i_word_next_high_plus, i_running);
+                            i_word_next_high_plus, i_word_advancing);
     alt_second_reach = reach(alt_slot_r[1].word, i_word_next, i_word_next_negative,
-                             i_word_next_high_plus, i_running);
+                             i_word_next_high_plus, i_word_advancing);
     first_reach = use_alt ? alt_first_reach : main_first_reach;
     second_reach = use_alt ? alt_second_reach : main_second_reach;
   end

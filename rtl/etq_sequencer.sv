@@ -53,10 +53,13 @@ module etq_sequencer
   logic       [       TAG_W-1:0] word_lead_r;
   logic                          issue_enable;
   logic                          dispatch_enable;
-  logic                          run_view;
   logic       [    N_QUEUES-1:0] push_valid;
   logic       [ PUSH_COPIES-1:0] push_copy;
   etq_instr_t                    push_instr_r         [PUSH_COPIES];
+
+  // Issue until the stop cycle, dispatch only while the word advances
+  assign issue_enable    = !i_stop;
+  assign dispatch_enable = i_running && !i_stop;
 
   // Count W+1, W+65 and W+LEAD alongside the timebase, so no queue adds to W in its issue
   // path. Outside a run they hold the first pre-roll cycle's values, because the queues
@@ -65,7 +68,14 @@ module etq_sequencer
   // long. A flag marks W+1 as negative, which holds until the low half wraps in the
   // pre-roll.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_running || i_stop) begin
+    if (!i_rst_n) begin
+      word_next_low_r      <= NEXT_IDLE[LOW_W-1:0];
+      word_next_high_r     <= NEXT_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_beyond_low_r    <= BEYOND_IDLE[LOW_W-1:0];
+      word_beyond_high_r   <= BEYOND_IDLE[WORD_COUNT_W-1:LOW_W];
+      word_next_negative_r <= 1'b1;
+      word_lead_r          <= '0;
+    end else if (!dispatch_enable) begin
       word_next_low_r      <= NEXT_IDLE[LOW_W-1:0];
       word_next_high_r     <= NEXT_IDLE[WORD_COUNT_W-1:LOW_W];
       word_beyond_low_r    <= BEYOND_IDLE[LOW_W-1:0];
@@ -84,12 +94,8 @@ module etq_sequencer
     end
   end
 
-  assign word_next       = {word_next_high_r, word_next_low_r};
-  assign word_beyond     = {word_beyond_high_r, word_beyond_low_r};
-
-  assign issue_enable    = !i_stop;
-  assign dispatch_enable = i_running && !i_stop;
-  assign run_view        = i_running && !i_stop;
+  assign word_next   = {word_next_high_r, word_next_low_r};
+  assign word_beyond = {word_beyond_high_r, word_beyond_low_r};
 
   // Route pushes
   always_comb begin
@@ -127,7 +133,7 @@ module etq_sequencer
         .i_issue_enable       (issue_enable),
         .i_dispatch_enable    (dispatch_enable),
         .i_stop               (i_stop),
-        .i_running            (run_view),
+        .i_word_advancing     (dispatch_enable),
         .i_word_next          (word_next),
         .i_word_next_negative (word_next_negative_r),
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
@@ -166,7 +172,7 @@ module etq_sequencer
         .i_issue_enable       (issue_enable),
         .i_dispatch_enable    (dispatch_enable),
         .i_stop               (i_stop),
-        .i_running            (run_view),
+        .i_word_advancing     (dispatch_enable),
         .i_word_next          (word_next),
         .i_word_next_negative (word_next_negative_r),
         .i_word_next_high_plus(word_beyond[WORD_COUNT_W-1:NEAR_W]),
