@@ -46,7 +46,7 @@ module etq_seq_queue
   localparam int CHUNK_W = 8;
   localparam int CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
 
-  // Pending targets span at most nine consecutive words, so four low bits identify one
+  // Four low bits tell apart the PENDING_DEPTH consecutive words that pending targets span
   localparam int TAG_BITS = 4;
 
   // Command kinds
@@ -185,6 +185,10 @@ module etq_seq_queue
     diff = a - b;
     return diff[POS_W-1];
   endfunction
+
+  if ((1 << TAG_BITS) < PENDING_DEPTH) begin : g_tag_check
+    $error("TAG_BITS cannot tell apart the words of the pending list");
+  end
 
   // Queue positions
   logic            [           POS_W-1:0]                   tail_r;
