@@ -162,6 +162,11 @@ module etq_boxcar
     $error("prefix sum chunks do not fill the sum");
   end
 
+  // Stop other slice counts, because resolve() drops a middle slice's carry past three
+  if (SLICES != 3) begin : g_slice_check
+    $error("resolve() takes in the pending carries of exactly three slices");
+  end
+
   // Command stages
   samples_t raw_start_r;
   logic [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] raw_len_m1_r;
