@@ -721,7 +721,12 @@ module etq_seq_queue
     (SUM_W'(main_count_r) + SUM_W'(main_inflight_r)) <= SUM_W'(SLOTS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) <= SUM_W'(ALT_SLOTS));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !issue || (live_count != '0));
+
+  // Each buffer's fetch position leads its head by the instructions it holds and awaits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (main_fetch_r - head_r) == (POS_W'(main_count_r) + POS_W'(main_inflight_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !waiting_r || ((alt_fetch_r - alt_head_r) == (POS_W'(alt_count_r) + POS_W'(alt_inflight_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read || read_written);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (main_count_r == '0) || (main_target_r == head_r + 1'b1 + POS_W'(main_slot_r[0].skip)));
@@ -734,8 +739,14 @@ module etq_seq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !forward || (read_position == tail_r - 1'b1));
 
-  // Check the pending set
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || (free != '0));
+  // Keep every pending entry between the dispatched word and the last one due, so no tag
+  // is dispatched a second time around
+  for (genvar i = 0; i < PENDING_DEPTH; i++) begin : g_pending_check
+    logic [TAG_BITS-1:0] words_ahead;
+    assign words_ahead = pending_r[i].tag - i_word_lead[TAG_BITS-1:0];
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pending_valid_r[i] || (int'(words_ahead) < PENDING_DEPTH));
+  end
 
   // Check one command per bus and word, one window start per sample, none from the stop
   // cycle on
