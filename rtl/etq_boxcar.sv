@@ -584,9 +584,13 @@ module etq_boxcar
   // A run starts with no window open
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !open_r);
 
-  // Only a window left open at the end of the word carries a sum
+  // A window that carries its sum on never closes on the word's last sample
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !carry_out_r[SELECT_DELAY-1] |=> (acc_r[PART_I] == '0) && (acc_r[PART_Q] == '0));
+    carry_out_r[SELECT_DELAY-1] |-> !close_r[SELECT_DELAY-1][LAST]);
+
+  // A carried sum is picked up by the next word's first sample
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    carry_out_r[INCLUDE_DELAY] |-> include_r[INCLUDE_DELAY-1][0]);
 
   // Sums stay within full scale
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (result_valid_r & ~sums_in_range) == '0);
