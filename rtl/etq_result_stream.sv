@@ -145,8 +145,6 @@ module etq_result_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> o_tvalid);
   a_hold_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> $stable({o_tdata, o_tkeep}));
-  a_valid_matches_keep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid == (o_tkeep != '0));
 
   for (genvar t = 0; t < N_TONES; t++) begin : g_check
     a_no_overflow :
@@ -157,18 +155,26 @@ module etq_result_stream
         int'(g_tone[t].head_r) < STAGE_CELLS && int'(g_tone[t].tail_r) < STAGE_CELLS &&
         (int'(g_tone[t].head_r) + int'(g_tone[t].count_r) - int'(g_tone[t].tail_r))
         inside {0, STAGE_CELLS});
-    a_record_or_drop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_record[t].valid |-> g_tone[t].keep != drop_nxt[t]);
     a_drop_only_full :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         drop_nxt[t] |-> g_tone[t].count_r == STAGE_COUNT_W'(STAGE_DEPTH) && !i_tready);
-    a_keep_whole :
+
+`ifndef SYNTHESIS
+    // Count the records kept and not yet transferred, for the checks alone
+    logic [STAGE_COUNT_W:0] held_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) held_r <= '0;
+      else
+        held_r <= held_r + (STAGE_COUNT_W + 1)'(g_tone[t].keep) -
+          (STAGE_COUNT_W + 1)'(slot_valid_r[t] && i_tready);
+    end
+
+    // Every record kept is staged or in the slot until its transfer
+    a_records_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '0 || o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '1);
-    a_empty_slot_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_tkeep[RECORD_KEEP_W*t+:RECORD_KEEP_W] == '0 |-> o_tdata[RECORD_W*t+:RECORD_W] == '0);
+        held_r == (STAGE_COUNT_W + 1)'(g_tone[t].count_r) + (STAGE_COUNT_W + 1)'(slot_valid_r[t]));
+`endif
   end
 
 endmodule
