@@ -13,7 +13,7 @@ module etq_seq_queue
     input  logic                                i_issue_enable,
     input  logic                                i_dispatch_enable,
     input  logic                                i_stop,
-    input  logic                                i_running,
+    input  logic                                i_word_advancing,
     input  logic            [ WORD_COUNT_W-1:0] i_word_next,
     input  logic                                i_word_next_negative,
     input  logic            [       HIGH_W-1:0] i_word_next_high_plus,
@@ -46,7 +46,7 @@ module etq_seq_queue
   localparam int CHUNK_W = 8;
   localparam int CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
 
-  // Pending targets span at most nine consecutive words, so four low bits identify one
+  // Four low bits tell apart the PENDING_DEPTH consecutive words that pending targets span
   localparam int TAG_BITS = 4;
 
   // Command kinds
@@ -141,14 +141,14 @@ module etq_seq_queue
   endfunction
 
   // Compare once against the next cycle's word, so issue only reads flags. That word is
-  // W+1 while running and -LEAD otherwise. Only the low six bits are subtracted, and the high
-  // bits are compared with the next word's and their successor, so no carry chain is long.
-  // Instruction words are never negative, so while the pre-roll makes the next word
-  // negative, none lies before it and only words below 64 can be in range.
+  // W+1 while the word advances and -LEAD otherwise. Only the low NEAR_W bits are subtracted,
+  // and the high bits are compared with the next word's and their successor, so no carry
+  // chain is long. Instruction words are never negative, so while the pre-roll makes the
+  // next word negative, none lies before it and only words below 2**NEAR_W can be in range.
   function automatic reach_t reach(
       input logic [WORD_COUNT_W-1:0] word, input logic [WORD_COUNT_W-1:0] word_next,
       input logic word_next_negative, input logic [HIGH_W-1:0] word_next_high_plus,
-      input logic running);
+      input logic advancing);
     logic   [  NEAR_W:0] low_diff;
     logic                borrow;
     logic   [HIGH_W-1:0] high;
@@ -168,7 +168,7 @@ module etq_seq_queue
 
     // Take W as -LEAD while idle or draining
     in_idle_range = word[WORD_COUNT_W-1:RANGE_W] == '0;
-    if (running) begin
+    if (advancing) begin
       result.late    = ahead || (in_range && (low_diff[RANGE_W-1:0] < RANGE_W'(LEAD)));
       result.at_lead = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD)));
       result.due     = ahead || (in_range && (low_diff[RANGE_W-1:0] <= RANGE_W'(LEAD + AHEAD)));
@@ -185,6 +185,10 @@ module etq_seq_queue
     diff = a - b;
     return diff[POS_W-1];
   endfunction
+
+  if ((1 << TAG_BITS) < PENDING_DEPTH) begin : g_tag_check
+    $error("TAG_BITS cannot tell apart the words of the pending list");
+  end
 
   // Queue positions
   logic            [           POS_W-1:0]                   tail_r;
@@ -381,16 +385,26 @@ module etq_seq_queue
   assign read_slot = decode(forward_r ? i_push_instr : ram_rdata);
 
   always_comb begin
-    read_reach =
-        reach(read_slot.word, i_word_next, i_word_next_negative, i_word_next_high_plus, i_running);
-    main_first_reach = reach(main_slot_r[0].word, i_word_next, i_word_next_negative,
-                             i_word_next_high_plus, i_running);
-    main_second_reach = reach(main_slot_r[1].word, i_word_next, i_word_next_negative,
-                              i_word_next_high_plus, i_running);
+    read_reach = reach(read_slot.word, i_word_next, i_word_next_negative, i_word_next_high_plus,
+                       i_word_advancing);
+    main_first_reach = reach(
+      main_slot_r[0].word,
+      i_word_next,
+      i_word_next_negative,
+      i_word_next_high_plus,
+      i_word_advancing
+    );
+    main_second_reach = reach(
+      main_slot_r[1].word,
+      i_word_next,
+      i_word_next_negative,
+      i_word_next_high_plus,
+      i_word_advancing
+    );
     alt_first_reach = reach(alt_slot_r[0].word, i_word_next, i_word_next_negative,
-                            i_word_next_high_plus, i_running);
+                            i_word_next_high_plus, i_word_advancing);
     alt_second_reach = reach(alt_slot_r[1].word, i_word_next, i_word_next_negative,
-                             i_word_next_high_plus, i_running);
+                             i_word_next_high_plus, i_word_advancing);
     first_reach = use_alt ? alt_first_reach : main_first_reach;
     second_reach = use_alt ? alt_second_reach : main_second_reach;
   end
@@ -707,7 +721,12 @@ module etq_seq_queue
     (SUM_W'(main_count_r) + SUM_W'(main_inflight_r)) <= SUM_W'(SLOTS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (SUM_W'(alt_count_r) + SUM_W'(alt_inflight_r)) <= SUM_W'(ALT_SLOTS));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !issue || (live_count != '0));
+
+  // Each buffer's fetch position leads its head by the instructions it holds and awaits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (main_fetch_r - head_r) == (POS_W'(main_count_r) + POS_W'(main_inflight_r)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !waiting_r || ((alt_fetch_r - alt_head_r) == (POS_W'(alt_count_r) + POS_W'(alt_inflight_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !read || read_written);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (main_count_r == '0) || (main_target_r == head_r + 1'b1 + POS_W'(main_slot_r[0].skip)));
@@ -720,8 +739,14 @@ module etq_seq_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !forward || (read_position == tail_r - 1'b1));
 
-  // Check the pending set
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !insert || (free != '0));
+  // Keep every pending entry between the dispatched word and the last one due, so no tag
+  // is dispatched a second time around
+  for (genvar i = 0; i < PENDING_DEPTH; i++) begin : g_pending_check
+    logic [TAG_BITS-1:0] words_ahead;
+    assign words_ahead = pending_r[i].tag - i_word_lead[TAG_BITS-1:0];
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !pending_valid_r[i] || (int'(words_ahead) < PENDING_DEPTH));
+  end
 
   // Check one command per bus and word, one window start per sample, none from the stop
   // cycle on
