@@ -2,6 +2,7 @@
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/gatesim.mk
 
 PYTHON ?= python3
 BUILDS := large small
@@ -61,3 +62,21 @@ coverage:
 	$(PYTHON) scripts/coverage.py --runs $(BUILD_DIR)/coverage/runs --expect $(COVERAGE_RUNS) \
 	  --out $(BUILD_DIR)/coverage/report || status=1; \
 	exit $$status
+
+.PHONY: gatesim
+
+GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.f) formal/etq_sim.f \
+                  $(addprefix formal/,$(shell sed 's,//.*,,' formal/etq_sim.f)) \
+                  syn/etq.sdc syn/platform.mk $(wildcard tools/synth.*)
+
+# Synthesize the small build unless its netlist is newer than every source, then
+# run the gate-level tests on it
+gatesim:
+	@if [ -f $(GATESIM_NETLIST) ] && [ -z "$$(find $(GATESIM_SOURCES) -newer $(GATESIM_NETLIST) | head -n 1)" ]; then \
+	  echo "gatesim: reusing $(GATESIM_NETLIST), which is newer than every source"; \
+	else \
+	  echo "gatesim: synthesizing the small build, since $(GATESIM_NETLIST) is missing or older than its sources"; \
+	  $(GATESIM_SYNTH_CMD) || exit 1; \
+	fi
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --build $(BUILD_DIR)/gate \
+	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%)
