@@ -70,7 +70,7 @@ GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.f) formal/etq_sim.f \
                   syn/etq.sdc syn/platform.mk $(wildcard tools/synth.*)
 
 # Synthesize the small build unless its netlist is newer than every source, then
-# run the gate-level tests on it
+# run the gate-level tests on it, or those whose names contain GATESIM_RUNS
 gatesim:
 	@if [ -f $(GATESIM_NETLIST) ] && [ -z "$$(find $(GATESIM_SOURCES) -newer $(GATESIM_NETLIST) | head -n 1)" ]; then \
 	  echo "gatesim: reusing $(GATESIM_NETLIST), which is newer than every source"; \
@@ -79,4 +79,4 @@ gatesim:
 	  $(GATESIM_SYNTH_CMD) || exit 1; \
 	fi
 	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --build $(BUILD_DIR)/gate \
-	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%)
+	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%) $(if $(GATESIM_RUNS),--filter $(GATESIM_RUNS))
