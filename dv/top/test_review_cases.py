@@ -1,0 +1,216 @@
+"""Corner cases of the queues, the boxcar at STOP and the player's envelope reads."""
+
+import pyuvm
+
+from base_test import TopSequence, TopTest
+from model import regmap as rm
+from model.script import Script
+from model.stimulus import AdcStimulus
+from test_coverage_gaps import run_program
+from test_feedback_lib import ArmPlan, Bench, check_plan, single_tone_table
+from test_windows_short import (Program, check_records, load, noise, program_settings, rng_for,
+                                write_at, write_delay)
+from env import verify
+from windows_lib import BUILD
+
+LAST_TONE = BUILD.n_tones - 1
+ARM_CHANNEL = 1
+ARM_TONE = 2
+
+
+def started(prediction, channel):
+    return sorted(start.sample for start in prediction.players[(0, channel)].starts)
+
+
+def clear_and_push(channel, instructions):
+    """Timed action: CLEAR the channel's queue, then push the instructions."""
+    async def action(env):
+        s = Script(BUILD)
+        s.write(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + channel, rm.QUEUE_CLEAR), 1)
+        for instr in instructions:
+            s.push_drive(channel, instr)
+        env.log.info(f"channel {channel}: CLEAR and {len(instructions)} pushes in cycle {env.cycle}")
+        await env.perform(s)
+    return action
+
+
+def clear_only(channel):
+    async def action(env):
+        s = Script(BUILD)
+        s.write(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + channel, rm.QUEUE_CLEAR), 1)
+        env.log.info(f"channel {channel}: CLEAR in cycle {env.cycle}")
+        await env.perform(s)
+    return action
+
+
+def push_only(channel, instructions):
+    async def action(env):
+        s = Script(BUILD)
+        for instr in instructions:
+            s.push_drive(channel, instr)
+        env.log.info(f"channel {channel}: {len(instructions)} pushes in cycle {env.cycle}")
+        await env.perform(s)
+    return action
+
+
+def taken_arm_bench(seed, skip, close_word):
+    """Bench whose channel 1 waits on tone 2, which reads 1 in a window closing in
+    `close_word`, so that entry 2 is taken and starts channel 2."""
+    bench = Bench(BUILD, seed, table=False)
+    single_tone_table(bench)
+    bench.window(ARM_TONE, 8 * close_word + 1, 6, state=1)
+    arm = bench.arm(ArmPlan(ARM_CHANNEL, 8 * 38 + 1, (ARM_TONE,), first=0, last=15, skip=skip),
+                    timeout_margin=20)
+    return bench, arm
+
+
+# Queue CLEAR against a wait and its skip
+
+class ClearWhileWaitingSequence(TopSequence):
+    async def body(self):
+        close_word = 80
+        bench, arm = taken_arm_bench(1101, 2, close_word)
+        # Discarded by the CLEAR before the outcome returns
+        bench.drive[ARM_CHANNEL] += [rm.play(8 * 110, 0), rm.play(8 * 112, 1), rm.play(8 * 114, 2)]
+        pushed = [rm.play(8 * 140 + 3, 0), rm.play(8 * 142 + 5, 1), rm.play(8 * 144 + 7, 2)]
+        bench.at(45, clear_and_push(ARM_CHANNEL, pushed))
+        env, prediction = await run_program(self, bench, "clear_while_waiting", end_word=200)
+        problems = check_plan(env, bench, prediction)
+        plays = started(prediction, ARM_CHANNEL)
+        env.log.info(f"arm entry {arm.entry}, resume word {bench.resume_word(arm)},"
+                     f" channel {ARM_CHANNEL} plays on samples {plays}")
+        assert not problems, f"{len(problems)} waits resolve otherwise than planned"
+        assert arm.entry is not None and bench.resume_word(arm) > 90
+        assert plays == [pushed[2].sample], "the model does not skip the first two pushes after the CLEAR"
+
+
+@pyuvm.test()
+class clear_while_waiting(TopTest):
+    """CLEAR of a drive queue that waits on a WAIT_BRANCH with a skip of 2, followed by
+    three pushes before the outcome. The branch is taken, so the first two pushes after
+    the CLEAR are skipped and only the third plays."""
+
+    sequence = ClearWhileWaitingSequence
+
+
+class ClearKeepsSkipDebtSequence(TopSequence):
+    async def body(self):
+        close_word = 40
+        bench, arm = taken_arm_bench(1102, 5, close_word)
+        bench.drive[ARM_CHANNEL] += [rm.play(8 * 130, 0)]
+        pushed = [rm.play(8 * (180 + 2 * k) + k, k % 4) for k in range(5)]
+        bench.at(70, clear_only(ARM_CHANNEL))
+        bench.at(75, push_only(ARM_CHANNEL, pushed))
+        env, prediction = await run_program(self, bench, "clear_keeps_skip_debt", end_word=230)
+        problems = check_plan(env, bench, prediction)
+        plays = started(prediction, ARM_CHANNEL)
+        env.log.info(f"arm entry {arm.entry}, resume word {bench.resume_word(arm)},"
+                     f" channel {ARM_CHANNEL} plays on samples {plays}")
+        assert not problems, f"{len(problems)} waits resolve otherwise than planned"
+        assert plays == [pushed[4].sample], "the model does not carry the skip through the CLEAR"
+        assert prediction.counters[rm.COUNT_LATE] == (0, 0), "a push came too late for its word"
+
+
+@pyuvm.test()
+class clear_keeps_skip_debt(TopTest):
+    """A taken WAIT_BRANCH with a skip of 5 finds one instruction behind it, so four skips
+    remain. A CLEAR after the outcome keeps them, and of five later pushes only the
+    fifth plays."""
+
+    sequence = ClearKeepsSkipDebtSequence
+
+
+# Boxcar at the stop word
+
+class StopBeforeACutSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(1103)
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, 160))
+        env = self.bench(adc)
+        await env.start()
+        stop_word = 90
+
+        async def steps():
+            s = Script(BUILD)
+            cut = Program(0)
+            cut.set_freq(0, int(rng.integers(1 << 32)))
+            # A nine-sample window cut by a start on sample 0 of the next word, twice
+            for word in (stop_word - 2, stop_word):
+                cut.window(8 * word, 9)
+                cut.window(8 * (word + 1), 4)
+            cut.integrated = [(8 * (stop_word - 2), 8), (8 * (stop_word - 1), 4), (8 * stop_word, 8)]
+            edge = Program(LAST_TONE)
+            edge.set_freq(0, int(rng.integers(1 << 32)))
+            edge.window(8 * (stop_word - 3) + 7, 2)
+            edge.window(8 * (stop_word - 1) + 7, 1)
+            edge.window(8 * stop_word + 7, 65536)
+            edge.integrated = [(8 * (stop_word - 3) + 7, 2), (8 * (stop_word - 1) + 7, 1), (8 * stop_word + 7, 1)]
+            programs = [cut, edge] if LAST_TONE != 0 else [cut]
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            await load(env, s)
+            delay = await write_delay(env)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            stop = await write_at(env, run.cycle_of_word(stop_word) - 2, rm.REG_CTRL, rm.CTRL_STOP, delay)
+            env.log.info(f"write delay {delay} cycles, STOP accepted in cycle {stop}, W = {stop - run.w0}")
+            prediction = await verify(env, "stop_before_a_cut")
+            assert prediction.runs[0].stop_word == stop_word, f"stop word {prediction.runs[0].stop_word}"
+            base = 8 * stop_word
+            check_records(env.log, prediction, 0,
+                          [(base - 16, base - 9, "T"), (base - 8, base - 5, ""), (base, base + 7, "A")])
+            if LAST_TONE != 0:
+                check_records(env.log, prediction, LAST_TONE,
+                              [(base - 17, base - 16, ""), (base - 1, base - 1, ""), (base + 7, base + 7, "A")])
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class stop_before_a_cut(TopTest):
+    """A window on offset 0 of the stop word that a start on sample 0 of the next word
+    would truncate ends ABORTED, not TRUNCATED, and counts no overlap. One that starts
+    on offset 7 of the stop word with 65,536 samples ends ABORTED after one sample."""
+
+    sequence = StopBeforeACutSequence
+
+
+# Player envelope reads
+
+class EnvelopeWrapSequence(TopSequence):
+    async def body(self):
+        channel = ARM_CHANNEL
+        bench = Bench(BUILD, 1104, table=False)
+        # Waveform 0 starts on envelope sample 4080 and runs on through sample 0
+        bench.waves[(channel, 0)] = (255, 64)
+        bench.waves[(channel, 1)] = (1, 1)
+        bench.waves[(channel, 2)] = (2, 24)
+        tail = [((3000 + 500 * k) * (-1) ** k, 700 * k - 5000) for k in range(16)]
+        plays = [rm.play(8 * 40 + 7, 0), rm.play(8 * 50 + 7, 1), rm.play(8 * 51, 2),
+                 rm.play(8 * 60 + 7, 2), rm.play(8 * 61, 1), rm.play(8 * 70, 2), rm.play(8 * 70 + 7, 1)]
+        bench.drive[channel] += plays
+        base_script = bench.script
+
+        def script():
+            s = base_script()
+            s.envelope(channel, tail, first=4080)
+            return s
+
+        bench.script = script
+        env, prediction = await run_program(self, bench, "envelope_wrap", end_word=120)
+        plays_seen = started(prediction, channel)
+        illegal = prediction.counters[rm.COUNT_ILLEGAL]
+        env.log.info(f"channel {channel}: model starts on samples {plays_seen}, ILLEGAL {illegal}")
+        assert plays_seen == [p.sample for p in plays[:-1]], "the model plays otherwise than planned"
+        assert illegal == (1, 1)
+
+
+@pyuvm.test()
+class envelope_wrap(TopTest):
+    """A 64-sample waveform that starts on envelope sample 4080 wraps to sample 0. A
+    one-sample pulse on offset 7 is followed by a pulse on sample 0 of the next word, a
+    pulse on offset 7 is cut after one sample by one on the next word's sample 0, and a
+    second PLAY in one word is dropped with ILLEGAL."""
+
+    sequence = EnvelopeWrapSequence
