@@ -214,3 +214,113 @@ class envelope_wrap(TopTest):
     second PLAY in one word is dropped with ILLEGAL."""
 
     sequence = EnvelopeWrapSequence
+
+
+# Player read slots under dense starts
+
+class DensePlayOffsetsSequence(TopSequence):
+    async def body(self):
+        bench = Bench(BUILD, 1105, table=False)
+        rng = bench.rng
+        channels = list(range(min(4, BUILD.n_drive)))
+        longest = {0: 56, 1: 56, 2: 40, 3: 24}
+        plays = {}
+        for channel in channels:
+            for wave in range(4):
+                length = int(rng.choice([1, 8, 9, 16, 17, 24, 33, longest[wave], int(rng.integers(1, longest[wave] + 1))]))
+                bench.waves[(channel, wave)] = (wave, min(length, longest[wave]))
+            word = 40
+            plays[channel] = []
+            while word < 240:
+                plays[channel].append(rm.play(8 * word + int(rng.integers(8)), int(rng.integers(4))))
+                word += int(rng.choice([1, 1, 1, 2, 3]))
+            bench.drive[channel] += plays[channel]
+        env, prediction = await run_program(self, bench, "dense_play_offsets", end_word=280)
+        for channel in channels:
+            seen = started(prediction, channel)
+            env.log.info(f"channel {channel}: {len(seen)} starts, waves {[bench.waves[(channel, w)] for w in range(4)]}")
+            assert seen == [p.sample for p in plays[channel]], f"channel {channel}: the model drops a PLAY"
+        assert prediction.counters[rm.COUNT_LATE] == (0, 0)
+
+
+@pyuvm.test()
+class dense_play_offsets(TopTest):
+    """PLAYs on consecutive words and one or two words apart at random offsets, with
+    waveforms of 1 to 56 samples, so that pulses cut each other at every offset pair and
+    word 0 reads take the early slot. Every DAC sample matches the model."""
+
+    sequence = DensePlayOffsetsSequence
+
+
+# Collisions of outcomes handed off at the STOP
+
+COLLIDE_TONE = 3
+COLLIDE_CHANNEL = 2
+
+
+async def run_to_stop(sequence, bench, name, stop_word, end_word):
+    """Load a bench program, start, write STOP so that `stop_word` is the stop word, and
+    check every port and counter against the model."""
+    env = sequence.bench(bench.adc())
+    await env.start()
+    script = bench.script()
+    writes = sum(1 for op in script.ops if op[0] == "write")
+
+    async def steps():
+        env.log.info(f"{name}: {writes} setup writes, {len(bench.arms)} waits, stop word {stop_word}")
+        await env.perform(script)
+        delay = await write_delay(env)
+        await env.write(rm.REG_CTRL, rm.CTRL_START)
+        run = env.timebase.runs[-1]
+        stop = await write_at(env, run.cycle_of_word(stop_word) - 2, rm.REG_CTRL, rm.CTRL_STOP, delay)
+        env.log.info(f"{name}: STOP accepted in cycle {stop}, W = {stop - run.w0}")
+        return await verify(env, name)
+
+    return env, await env.run(steps(), max_cycles=4 * writes + end_word + rm.STOP_DRAIN + 3000)
+
+
+def colliding_arms(bench, arms):
+    """Arms on channels 0 and 1 that wait on one tone and start channel 2 through entries 0
+    and 1, so two taken arms meet on one word."""
+    bench.set_entry(0, 1 << COLLIDE_TONE, 1 << COLLIDE_TONE, {COLLIDE_CHANNEL: 1})
+    bench.set_entry(1, 1 << COLLIDE_TONE, 1 << COLLIDE_TONE, {COLLIDE_CHANNEL: 2})
+    bench.window(COLLIDE_TONE, 8 * 70 + 1, 6, state=1)
+    return [bench.arm(ArmPlan(channel, 8 * 60 + 1 + channel, (COLLIDE_TONE,), first=channel, last=channel),
+                      timeout_margin=20) for channel in range(arms)]
+
+
+class ArmCollisionAtStopSequence(TopSequence):
+    async def body(self):
+        bench = Bench(BUILD, 1106, table=False)
+        arms = colliding_arms(bench, 2)
+        handoff = bench.resume_word(arms[0])
+        env, prediction = await run_to_stop(self, bench, "arm_collision_at_stop", handoff, handoff + 80)
+        assert prediction.runs[0].stop_word == handoff
+
+
+@pyuvm.test()
+class arm_collision_at_stop(TopTest):
+    """Two taken arms start channel 2 on one word, and their hand-off cycle is the stop
+    cycle. The start word lies after the stop word, so nothing plays, and COLLISION
+    must agree with the model."""
+
+    sequence = ArmCollisionAtStopSequence
+
+
+class PlayCollisionBeforeStopSequence(TopSequence):
+    async def body(self):
+        bench = Bench(BUILD, 1107, table=False)
+        arm = colliding_arms(bench, 1)[0]
+        handoff = bench.resume_word(arm)
+        bench.drive[COLLIDE_CHANNEL].append(rm.play(8 * (arm.word + rm.FEEDBACK_LATENCY) + 3, 0))
+        env, prediction = await run_to_stop(self, bench, "play_collision_before_stop", handoff + 1, handoff + 80)
+        assert prediction.runs[0].stop_word == handoff + 1
+
+
+@pyuvm.test()
+class play_collision_before_stop(TopTest):
+    """A taken arm starts channel 2 on the word of a PLAY of that channel, with the
+    hand-off one cycle before the stop cycle. Both starts lie after the stop word, so
+    nothing plays, and COLLISION must agree with the model."""
+
+    sequence = PlayCollisionBeforeStopSequence
