@@ -53,6 +53,14 @@ def push_only(channel, instructions):
     return action
 
 
+def read_level(channel):
+    """Timed action: read LEVEL of the channel's queue, checked against the model by verify."""
+    async def action(env):
+        value, _ = await env.read(rm.queue_addr(rm.DRIVE_QUEUE_FIRST + channel, rm.QUEUE_LEVEL))
+        env.log.info(f"channel {channel}: LEVEL reads {value} in cycle {env.cycle}")
+    return action
+
+
 def taken_arm_bench(seed, skip, close_word):
     """Bench whose channel 1 waits on tone 2, which reads 1 in a window closing in
     `close_word`, so that entry 2 is taken and starts channel 2."""
@@ -74,6 +82,8 @@ class ClearWhileWaitingSequence(TopSequence):
         bench.drive[ARM_CHANNEL] += [rm.play(8 * 110, 0), rm.play(8 * 112, 1), rm.play(8 * 114, 2)]
         pushed = [rm.play(8 * 140 + 3, 0), rm.play(8 * 142 + 5, 1), rm.play(8 * 144 + 7, 2)]
         bench.at(45, clear_and_push(ARM_CHANNEL, pushed))
+        for word in (44, 95, 110, 130):
+            bench.at(word, read_level(ARM_CHANNEL))
         env, prediction = await run_program(self, bench, "clear_while_waiting", end_word=200)
         problems = check_plan(env, bench, prediction)
         plays = started(prediction, ARM_CHANNEL)
@@ -101,6 +111,8 @@ class ClearKeepsSkipDebtSequence(TopSequence):
         pushed = [rm.play(8 * (180 + 2 * k) + k, k % 4) for k in range(5)]
         bench.at(70, clear_only(ARM_CHANNEL))
         bench.at(75, push_only(ARM_CHANNEL, pushed))
+        for word in (65, 72, 120, 200):
+            bench.at(word, read_level(ARM_CHANNEL))
         env, prediction = await run_program(self, bench, "clear_keeps_skip_debt", end_word=230)
         problems = check_plan(env, bench, prediction)
         plays = started(prediction, ARM_CHANNEL)
