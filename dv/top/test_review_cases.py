@@ -336,3 +336,53 @@ class play_collision_before_stop(TopTest):
     nothing plays, and COLLISION must agree with the model."""
 
     sequence = PlayCollisionBeforeStopSequence
+
+
+# Longest windows at both ends of a word
+
+class LongestWindowsSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(1108)
+        first = 20
+        span_words = 65536 // 8
+        end_word = first + span_words + 2
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, end_word + 60))
+        env = self.bench(adc)
+        await env.start()
+
+        async def steps():
+            s = Script(BUILD)
+            seven = Program(0)
+            seven.set_freq(0, int(rng.integers(1 << 32)))
+            seven.window(8 * first + 7, 65536)
+            seven.window(8 * first + 7 + 65536, 1)
+            zero = Program(LAST_TONE)
+            zero.set_freq(0, int(rng.integers(1 << 32)))
+            zero.window(8 * first, 65536)
+            zero.window(8 * first + 65536, 1)
+            programs = [seven, zero] if LAST_TONE != 0 else [seven]
+            program_settings(s, rng, adc, programs)
+            for program in programs:
+                program.push(s)
+            await load(env, s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            env.log.info(f"longest_windows: started, running to word {end_word}")
+            await env.until_word(end_word)
+            prediction = await verify(env, "longest_windows")
+            base = 8 * first
+            check_records(env.log, prediction, 0,
+                          [(base + 7, base + 7 + 65535, ""), (base + 7 + 65536, base + 7 + 65536, "")])
+            if LAST_TONE != 0:
+                check_records(env.log, prediction, LAST_TONE,
+                              [(base, base + 65535, ""), (base + 65536, base + 65536, "")])
+
+        await env.run(steps(), max_cycles=end_word + 20000)
+
+
+@pyuvm.test()
+class longest_windows(TopTest):
+    """A 65,536-sample window on offset 7 ends on offset 6 of the word 8,192 words later,
+    and one on offset 0 ends on offset 7 of the word before that. A one-sample window on
+    the next sample follows each back to back without truncation."""
+
+    sequence = LongestWindowsSequence
