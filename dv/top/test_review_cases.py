@@ -386,3 +386,54 @@ class longest_windows(TopTest):
     the next sample follows each back to back without truncation."""
 
     sequence = LongestWindowsSequence
+
+
+# Staging filled from empty under a stall
+
+class StagingFullFromEmptySequence(TopSequence):
+    async def body(self):
+        rng = rng_for(1109)
+        first, windows, release = 20, 40, 90
+        adc = AdcStimulus(BUILD.n_lines, noise(rng, first + windows + 120))
+        env = self.bench(adc)
+        await env.start()
+        stall = {"until": None}
+
+        def pauses():
+            while True:
+                until = stall["until"]
+                yield until is None or env.edge() + 1 < until
+
+        env.stream.set_pause_generator(pauses())
+
+        async def steps():
+            s = Script(BUILD)
+            program = Program(0)
+            program.set_freq(0, int(rng.integers(1 << 32)))
+            for k in range(windows):
+                program.window(8 * (first + k), 8)
+            program_settings(s, rng, adc, [program])
+            program.push(s)
+            await load(env, s)
+            await env.write(rm.REG_CTRL, rm.CTRL_START)
+            run = env.timebase.runs[-1]
+            stall["until"] = run.cycle_of_word(release)
+            env.log.info(f"staging_full_from_empty: tready low up to cycle {stall['until']}")
+            await env.until_word(release + 40)
+            drop, _ = await env.read(rm.REG_COUNT_BASE + 4 * rm.COUNT_DROP)
+            prediction = await verify(env, "staging_full_from_empty")
+            received = sum(1 for r in prediction.records[0] if r.observed is not None)
+            env.log.info(f"tone 0: {received} records received and DROP {drop} of {windows} windows")
+            assert received + drop == windows, "a window gave neither a record nor a counted drop"
+            assert drop > 0, "the stall filled no staging"
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class staging_full_from_empty(TopTest):
+    """tready is low from START until 40 one-word windows of one tone have closed. The
+    tone's staging fills from empty, every later record is dropped and counted, and each
+    window gives one record or one drop."""
+
+    sequence = StagingFullFromEmptySequence
