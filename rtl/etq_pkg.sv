@@ -29,6 +29,8 @@ package etq_pkg;
   localparam int HANDOFF = FEEDBACK_LATENCY - PLAYER_LEAD;
   localparam int CMD_LEAD = LEAD - 1;
   localparam int PLAY_DELAY = CMD_LEAD - PLAYER_LEAD;
+  // A collision reaches the counters one cycle after its start is decoded
+  localparam int COLLISION_LEAD = PLAYER_LEAD - 1;
   localparam int RESULT_LATENCY = 13;
   localparam int PRODUCT_LATENCY = 3;
   localparam int BOXCAR_LATENCY = 8;

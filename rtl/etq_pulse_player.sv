@@ -119,8 +119,10 @@ module etq_pulse_player
     play_wave_r   <= {play_wave_r[PLAY_DELAY-2:0], i_play_cmd.arg[WAVE_IDX_W-1:0]};
   end
 
-  // Pick the feedback start over a PLAY for the same word. Starts decoded
-  // in the stop cycle or later are for words after the stop word and dropped.
+  // Pick the feedback start over a PLAY for the same word. Starts decoded in the stop cycle or
+  // later are dropped. Those decoded up to PLAYER_LEAD - 1 cycles before it are also for words
+  // after the stop word. They are zeroed at the DAC register, and the counters drop their
+  // collisions.
   assign fb_start = i_fb_start.valid;
   assign play_start = play_valid_r[PLAY_DELAY-1];
   assign start_live = i_running & ~i_stop;

@@ -37,6 +37,7 @@ module etq_regs
     output logic                                                 o_stop,
     input  logic          [ WORD_COUNT_W-1:0]                    i_word,
     input  logic                                                 i_running,
+    input  logic                                                 i_stop,
     input  logic                                                 i_stopping,
     input  logic                                                 i_start_held,
     // Queues
@@ -379,6 +380,7 @@ module etq_regs
   ) u_counters (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_stop            (i_stop),
       .i_late            (i_late),
       .i_illegal         (i_illegal),
       .i_timeout         (i_timeout),

@@ -11,6 +11,8 @@ module etq_regs_counters
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
+    // Timebase stop cycle
+    input  logic                                i_stop,
     // Events, one bit per source
     input  logic [N_QUEUES-1:0]                 i_late,
     input  logic [N_QUEUES-1:0]                 i_illegal,
@@ -49,6 +51,8 @@ module etq_regs_counters
 
   logic [N_DRIVE-1:0] branch_collision_r;
   logic [N_DRIVE-1:0] collision;
+  logic [COLLISION_LEAD-1:0][N_DRIVE-1:0] collision_word_r;
+  logic [N_DRIVE-1:0] collision_due;
   logic [COUNTERS-1:0][EVENT_MAX_W-1:0] source;
   logic [COUNTERS-1:0][STEP_W-1:0] step_nxt;
   logic [COUNTERS-1:0][STEP_W-1:0] step_r;
@@ -59,14 +63,25 @@ module etq_regs_counters
   logic [COUNTERS-1:0][AXI_DATA_W-1:0] count_r;
   logic irq_r;
 
-  // Align the branch collision with the player's for the same start
+  // Align the branch collision with the player's for the same start. A hand-off in the stop
+  // cycle starts a word after the stop word, so its collision is dropped here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) branch_collision_r <= '0;
-    else branch_collision_r <= i_branch_collision;
+    else branch_collision_r <= i_branch_collision & ~{N_DRIVE{i_stop}};
   end
 
   // Count one collision per channel and word
   assign collision = branch_collision_r | i_player_collision;
+
+  // Carry each collision to the cycle in which W reads its word. The stop cycle counts the
+  // stop word's own entry and clears the rest, because their words never play.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) collision_word_r <= '0;
+    else if (i_stop) collision_word_r <= '0;
+    else collision_word_r <= {collision_word_r[COLLISION_LEAD-2:0], collision};
+  end
+
+  assign collision_due = collision_word_r[COLLISION_LEAD-1];
 
   // Gather event sources
   always_comb begin
@@ -74,7 +89,7 @@ module etq_regs_counters
     source[COUNT_LATE][N_QUEUES-1:0] = i_late;
     source[COUNT_TIMEOUT][N_DRIVE-1:0] = i_timeout;
     source[COUNT_DROP][N_TONES-1:0] = i_drop;
-    source[COUNT_COLLISION][N_DRIVE-1:0] = collision;
+    source[COUNT_COLLISION][N_DRIVE-1:0] = collision_due;
     source[COUNT_OVERLAP][N_CLOSES-1:0] = i_overlap;
     source[COUNT_ILLEGAL][N_QUEUES-1:0] = i_illegal;
     source[COUNT_ADC_GAP][N_LINES-1:0] = i_adc_gap;
@@ -157,5 +172,39 @@ module etq_regs_counters
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         error_r[b] && !i_error_clear[b] |=> error_r[b]);
   end
+
+  // Check that the cycle after a stop brings no collision
+  a_collision_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |=> collision == '0);
+
+`ifndef SYNTHESIS
+  localparam int DRAIN_COUNT_W = $clog2(STOP_DRAIN + 1);
+
+  logic [COLLISION_LEAD-1:0][N_DRIVE-1:0] collision_seen_r;
+  logic [COLLISION_LEAD-1:0] stop_seen_r;
+  logic [DRAIN_COUNT_W-1:0] drain_left_r;
+
+  // Delay collisions and stops and track the drain, for the checks alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      collision_seen_r <= '0;
+      stop_seen_r      <= '0;
+      drain_left_r     <= '0;
+    end else begin
+      collision_seen_r <= {collision_seen_r[COLLISION_LEAD-2:0], collision};
+      stop_seen_r      <= {stop_seen_r[COLLISION_LEAD-2:0], i_stop};
+      if (i_stop) drain_left_r <= DRAIN_COUNT_W'(STOP_DRAIN);
+      else if (drain_left_r != '0) drain_left_r <= drain_left_r - DRAIN_COUNT_W'(1);
+    end
+  end
+
+  // Count each collision on its own word unless a stop came first, and none in the drain
+  a_collision_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_seen_r == '0 |-> collision_due == collision_seen_r[COLLISION_LEAD-1]);
+  a_drain_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_left_r != '0 |-> collision_due == '0);
+`endif
 
 endmodule

@@ -144,6 +144,7 @@ module etq_top
       .o_stop            (ctrl_stop),
       .i_word            (word),
       .i_running         (running),
+      .i_stop            (run_stop),
       .i_stopping        (stopping),
       .i_start_held      (start_held),
       .o_push_valid      (push_valid),

@@ -49,6 +49,7 @@ FIXED_WORDS = [
 RANDOM_WORDS = 40
 
 UNIT_INPUTS = [
+    "i_stop",
     "i_stopping",
     "i_start_held",
     "i_queue_full",
