@@ -447,6 +447,11 @@ lower-numbered arm wins and the channel counts one collision for that word
 word meet in the player: the feedback start wins and the PLAY is dropped. A
 channel counts one collision for a word, whatever was dropped on it.
 
+A collision belongs to the word of the starts that meet, and it is counted as
+an event of the cycle in which ``W`` reads that word. A collision on a word
+after the stop word is therefore never counted (see "STOP, START and the
+drain").
+
 Table entries
 ^^^^^^^^^^^^^
 
@@ -838,6 +843,9 @@ reads in cycle ``A + 2``.
   sample.
 * Outcomes whose hand-off cycle is ``A + 2`` or earlier are delivered. Every
   later outcome, action, timeout and collision is cancelled.
+* A collision counts on the word of its starts, so none is counted for a word
+  after the stop word, even for the starts of an outcome delivered by cycle
+  ``A + 2``. A collision on the stop word itself is counted.
 * Results of windows that closed by the stop word still come out on the stream.
 * DAC words are zero from the word after the stop word.
 

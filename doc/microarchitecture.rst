@@ -263,3 +263,13 @@ after an accepted PUSH3 to a queue that was not full. It holds the live
 discriminator sets, the live branch table and the waveform tables in flops and
 drives them to the units. Event inputs are one-cycle pulses, one bit per
 source.
+
+Collisions are counted on the word of their starts, not when a unit reports
+them. For a start on word ``T`` the branch unit raises ``o_collision`` in the
+hand-off cycle ``T - 12``, and the player raises its own in cycle ``T - 11``,
+the cycle after the start decode. ``etq_regs_counters`` delays the branch bit
+by one cycle, ORs the two and carries the result to cycle ``T`` through
+``COLLISION_LEAD`` stages (``PLAYER_LEAD - 1``). It takes the timebase's
+``o_stop`` as ``i_stop``. In the stop cycle it counts the entry for the stop
+word and clears every later one, and it drops a branch collision raised in the
+stop cycle, because that start is for a word after the stop word too.
