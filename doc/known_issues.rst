@@ -5,30 +5,8 @@ This list holds the tests that fail, the targets that are not met, the
 features that are not built yet and the weaknesses that are known. Each line
 gives the reason. Tests that are expected to fail are also listed, one per
 line, in ``dv/known_failures.txt``, which ``make test`` reads so that they are
-reported as known failures and do not fail the run.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_review_cases.arm_collision_at_stop``
-     - Two taken arms start one channel on a word after the stop word, and
-       their hand-off cycle is the stop cycle. The branch unit still reports
-       the collision, so COLLISION counts 1. The model takes no start on a word
-       after the stop word and counts 0. The specification delivers outcomes
-       handed off by the stop cycle and also says that commands for words
-       after the stop word never take effect, so it does not settle which
-       count is right.
-   * - ``test_review_cases.play_collision_before_stop``
-     - A feedback start and a PLAY of one channel meet on a word after the stop
-       word, and the player decodes them one cycle before the stop cycle. The
-       player counts the collision and the model does not, for the same
-       reason as above.
+reported as known failures and do not fail the run. No test is listed there
+now.
 
 Not built yet
 -------------
