@@ -338,6 +338,75 @@ class play_collision_before_stop(TopTest):
     sequence = PlayCollisionBeforeStopSequence
 
 
+class CollisionBoundarySequence(TopSequence):
+    """Stop so that the colliding starts fall on the stop word or on a later word."""
+
+    kind = "arms"
+    stop_after_start = 0
+    collisions = 1
+
+    async def body(self):
+        bench = Bench(BUILD, 1108, table=False)
+        if self.kind == "arms":
+            arm = colliding_arms(bench, 2)[0]
+        else:
+            arm = colliding_arms(bench, 1)[0]
+            bench.drive[COLLIDE_CHANNEL].append(rm.play(8 * (arm.word + rm.FEEDBACK_LATENCY) + 3, 0))
+        start_word = arm.word + rm.FEEDBACK_LATENCY
+        stop_word = start_word + self.stop_after_start
+        name = f"collision_{self.kind}_{self.stop_after_start}"
+        env, prediction = await run_to_stop(self, bench, name, stop_word, stop_word + 80)
+        env.log.info(f"{name}: start word {start_word}, model COLLISION "
+                     f"{prediction.counters[rm.COUNT_COLLISION]}")
+        assert prediction.runs[0].stop_word == stop_word
+        # Keep the scenario on the boundary it was written for
+        assert prediction.counters[rm.COUNT_COLLISION] == (self.collisions, self.collisions)
+
+
+class ArmsOnStopWordSequence(CollisionBoundarySequence):
+    kind, stop_after_start, collisions = "arms", 0, 1
+
+
+class ArmsAfterStopWordSequence(CollisionBoundarySequence):
+    kind, stop_after_start, collisions = "arms", -1, 0
+
+
+class PlayOnStopWordSequence(CollisionBoundarySequence):
+    kind, stop_after_start, collisions = "play", 0, 1
+
+
+class PlayAfterStopWordSequence(CollisionBoundarySequence):
+    kind, stop_after_start, collisions = "play", -1, 0
+
+
+@pyuvm.test()
+class collision_arms_on_stop_word(TopTest):
+    """Two taken arms start channel 2 on the stop word itself, so the collision counts."""
+
+    sequence = ArmsOnStopWordSequence
+
+
+@pyuvm.test()
+class collision_arms_after_stop_word(TopTest):
+    """Two taken arms start channel 2 on the word after the stop word, so nothing counts."""
+
+    sequence = ArmsAfterStopWordSequence
+
+
+@pyuvm.test()
+class collision_play_on_stop_word(TopTest):
+    """A feedback start meets a PLAY on the stop word itself, so the collision counts."""
+
+    sequence = PlayOnStopWordSequence
+
+
+@pyuvm.test()
+class collision_play_after_stop_word(TopTest):
+    """A feedback start meets a PLAY on the word after the stop word, so nothing counts."""
+
+    sequence = PlayAfterStopWordSequence
+
+
 # Longest windows at both ends of a word
 
 class LongestWindowsSequence(TopSequence):
