@@ -8,7 +8,9 @@ from reading the plan and the requirements again. Each case below held for the
 plan as first written. A third round worked cases through the specification
 itself, after the plan's fixes were written into it. A fourth round worked
 cases through the change to several window starts per word and the pre-roll,
-which gave the last five rows. The table gives the fix
+which gave the next five rows. A fifth round read the design of the
+sequencer, the pulse player and the readout result path against the
+specification and gave the last row. The table gives the fix
 that the specification and the design carry now and the test that covers it,
 or "no test yet". Test names are module and test case under ``dv/``.
 
@@ -236,3 +238,14 @@ or "no test yet". Test names are module and test case under ``dv/``.
      - ``test_preroll`` (``test_start_held_in_the_drain``,
        ``test_stop_in_the_pre_roll``) and
        ``test_control_modes.stop_push_start_without_polling``
+   * - Two taken arms, or a feedback start and a PLAY, meet on one channel
+       on a word after the stop word, handed off or decoded up to 11 cycles
+       before the stop cycle. Neither start plays, but COLLISION counted one.
+     - Minor
+     - A collision counts on the word of its starts. The counters hold each
+       collision until its word and drop those still held in the stop cycle,
+       so a collision on the stop word counts and one on a later word does
+       not.
+     - ``test_review_cases`` (``arm_collision_at_stop``,
+       ``play_collision_before_stop`` and the four ``collision_*`` cases on
+       the stop word and the word after it)
