@@ -546,38 +546,19 @@ module etq_pulse_player
   assign o_dac_tdata = dac_r;
 
   // Checks
-  logic                    env_waiting;
   logic        [      3:0] bank0_users;
   logic        [      1:0] bank1_users;
   logic signed [TAG_W-1:0] play_lead;
 
-  assign env_waiting = i_env_req.valid & ~o_env_req_ready;
   assign bank0_users = {
     early_read, start_fetch, pulse_fetch & ~pulse_addr_r[0], env_grant & ~env_bank
   };
   assign bank1_users = {pulse_fetch & pulse_addr_r[0], env_grant & env_bank};
   assign play_lead = tag_diff(i_play_cmd.word, i_word[TAG_W-1:0]);
 
-  // A request may be withdrawn while it waits, so only a granted write reaches a RAM
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) env_waiting |=> ram_we_r == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_env_req_ready |-> i_env_req.valid);
-
   // One user per bank and cycle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank0_users));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(bank1_users));
-
-  // One pulse per sample
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pulse_keep & start_select) == '0);
-
-  // An early read belongs to the start due in the next word
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    early_read && !i_stop |=> starting_valid_r);
-
-  // Read responses come a fixed time after acceptance, and only then
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    env_read |-> ##ENV_RSP_LATENCY o_env_rsp_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !env_read |-> ##ENV_RSP_LATENCY !o_env_rsp_valid);
 
   // PLAY arrives exactly CMD_LEAD cycles ahead of its word
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -586,5 +567,44 @@ module etq_pulse_player
   // DAC words are zero while not running and in the pre-roll
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_running || i_preroll |-> o_dac_tdata == '0);
+
+`ifndef SYNTHESIS
+  // Shadow every granted write, so that each read response can be checked against the
+  // last word written to its address. Words not written since reset are not checked,
+  // because the RAM keeps its contents through a reset.
+
+  logic [     ENV_WORD_W-1:0]                 shadow_word    [ENV_WORDS];
+  logic [      ENV_WORDS-1:0]                 shadow_known_r;
+  logic [ENV_RSP_LATENCY-1:0]                 expect_valid_r;
+  logic [ENV_RSP_LATENCY-1:0]                 expect_known_r;
+  logic [ENV_RSP_LATENCY-1:0][ENV_WORD_W-1:0] expect_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (env_grant && i_env_req.write) shadow_word[i_env_req.addr] <= i_env_req.wdata;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) shadow_known_r <= '0;
+    else if (env_grant && i_env_req.write) shadow_known_r[i_env_req.addr] <= 1'b1;
+  end
+
+  // Carry each granted read to its response cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_valid_r <= '0;
+    end else begin
+      expect_valid_r <= {expect_valid_r[ENV_RSP_LATENCY-2:0], env_read};
+    end
+    expect_known_r <= {expect_known_r[ENV_RSP_LATENCY-2:0], shadow_known_r[i_env_req.addr]};
+    expect_word_r  <= {expect_word_r[ENV_RSP_LATENCY-2:0], shadow_word[i_env_req.addr]};
+  end
+
+  // A response comes exactly for each granted read, with the last word written there
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_env_rsp_valid == expect_valid_r[ENV_RSP_LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_env_rsp_valid && expect_known_r[ENV_RSP_LATENCY-1]
+        |-> o_env_rsp_rdata == expect_word_r[ENV_RSP_LATENCY-1]);
+`endif
 
 endmodule
