@@ -64,4 +64,48 @@ bind etq_result_stream etq_stream_rules #(
     .i_tready(i_tready),
     .i_drop  (o_drop)
 );
+
+bind etq_branch etq_arm_rules #(
+    .N_TONES(N_TONES),
+    .N_DRIVE(N_DRIVE)
+) u_arm_rules (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_word     (i_word),
+    .i_running  (i_running),
+    .i_start    (i_start),
+    .i_stop     (i_stop),
+    .i_result   (i_result),
+    .i_wait_cmd (i_wait_cmd),
+    .i_table    (i_table),
+    .i_outcome  (o_outcome),
+    .i_fb_start (o_fb_start),
+    .i_timeout  (o_timeout),
+    .i_collision(o_collision)
+);
+
+bind etq_sequencer etq_queue_sim_rules #(
+    .N_TONES(N_TONES),
+    .N_DRIVE(N_DRIVE)
+) u_queue_rules (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_word           (i_word),
+    .i_running        (i_running),
+    .i_stop           (i_stop),
+    .i_push_valid     (i_push_valid),
+    .i_push_queue     (i_push_queue),
+    .i_push_instr     (i_push_instr),
+    .i_clear          (i_clear),
+    .i_window_cmd     (o_window_cmd),
+    .i_tone_freq_cmd  (o_tone_freq_cmd),
+    .i_tone_phase_cmd (o_tone_phase_cmd),
+    .i_play_cmd       (o_play_cmd),
+    .i_drive_freq_cmd (o_drive_freq_cmd),
+    .i_drive_phase_cmd(o_drive_phase_cmd),
+    .i_wait_cmd       (o_wait_cmd),
+    .i_outcome        (i_outcome),
+    .i_late           (o_late),
+    .i_illegal        (o_illegal)
+);
 `endif
