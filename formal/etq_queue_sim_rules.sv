@@ -65,6 +65,7 @@ module etq_queue_sim_rules
     int     kind;
     longint target;
     int     offset;
+    int     number;
   } delivery_t;
 
   typedef struct {
@@ -165,8 +166,8 @@ module etq_queue_sim_rules
     longint                 head_since;
     logic      [FAULTS-1:0] fault_r;
 
-    // Dropped as a second command of its kind: an earlier one of the kind holds a word
-    // between the instruction's own word and the latest delivered word
+    // Dropped as a second command of its kind: an older instruction of the kind was
+    // delivered for a word between the instruction's own word and the current one
     function automatic logic duplicate(input entry_t entry, input longint target);
       int     kind;
       longint word;
@@ -174,7 +175,8 @@ module etq_queue_sim_rules
       kind = instr_kind(entry.instr, DRIVE);
       word = instr_word(entry.instr);
       foreach (delivered[k]) begin
-        if (delivered[k].kind == kind && delivered[k].target >= word &&
+        if (delivered[k].kind == kind && delivered[k].number < entry.number &&
+            delivered[k].target >= word &&
             delivered[k].target <= target &&
             (kind != KIND_WINDOW || delivered[k].offset == int'(entry.instr.sample[OFFSET_W-1:0])))
           return 1'b1;
@@ -234,23 +236,36 @@ module etq_queue_sim_rules
         claimed_set.delete();
         foreach (items[n]) begin
           int found;
+          int on_time;
+          int late;
+          int late_any;
 
           if (!i_running || i_stop || items[n].tag != target[TAG_W-1:0]) fault[FAULT_LEAD] = 1'b1;
-          found = -1;
+          // Prefer the instruction on its own word. An older late one is taken only with
+          // LATE, and one that looks dropped as a second command of its kind only when no
+          // other late one fits.
+          on_time  = -1;
+          late     = -1;
+          late_any = -1;
           foreach (fifo[i]) begin
             longint word;
 
             word = instr_word(fifo[i].instr);
-            if (found < 0 && !claimed_set.exists(
+            if (!claimed_set.exists(
                     i
                 ) && !(waiting && fifo[i].number > wait_number) && instr_kind(
                     fifo[i].instr, DRIVE
                 ) == items[n].kind && fields_match(
                     items[n], fifo[i].instr
-                ) && word <= target) begin
-              found = i;
+                )) begin
+              if (on_time < 0 && word == target) on_time = i;
+              if (late < 0 && word < target && !duplicate(fifo[i], target)) late = i;
+              if (late_any < 0 && word < target) late_any = i;
             end
           end
+          if (late < 0) late = late_any;
+          found = on_time;
+          if (late >= 0 && (on_time < 0 || (i_late[q] && late < on_time))) found = late;
           if (found < 0) begin
             if (!loose) begin
               fault[FAULT_UNMATCHED] = 1'b1;
@@ -267,7 +282,7 @@ module etq_queue_sim_rules
               wait_number = fifo[found].number;
               wait_skip   = int'(fifo[found].instr.skip);
             end
-            delivered.push_back('{items[n].kind, target, items[n].offset});
+            delivered.push_back('{items[n].kind, target, items[n].offset, fifo[found].number});
           end
         end
 
