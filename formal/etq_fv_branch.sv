@@ -93,7 +93,7 @@ module etq_fv_branch
 
   // Hold the table, with entries from ENTRIES_LIVE on disabled so that the first-match
   // search stays small enough to prove at the hand-off depth
-  localparam int ENTRIES_LIVE = 2;
+  localparam int ENTRIES_LIVE = 8;
 
   etq_entry_t [TABLE_ENTRIES-1:0] table_r;
 
