@@ -43,16 +43,24 @@ also legal concurrent SVA for the simulator. Assumptions on the inputs sit in
 the harnesses and in ``ifdef FORMAL`` blocks of the checkers. Each harness
 starts the trace in reset.
 
+Where a proof holds an input that a simulation changes, the checker keeps both
+models. ``etq_arm_rules`` computes the expected decision from the held table
+under ``ifdef FORMAL``, and in the other branch a simulation model computes
+the same check signals from the table's recent values, so that every property
+is written once. A simulation model may use queues, and it steps its state
+with blocking assignments and hands its result to the properties through a
+register, so it reports one cycle late.
+
 A unit that is sized by parameters is elaborated alone with ``-G`` in its own
 ``read_slang`` call, and the harness instantiates it without an override.
 
 Checkers in simulation
 ----------------------
 
-``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds four checkers into
+``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds six checkers into
 the units of every top-level test inside ``ifndef SYNTHESIS``. They run as
 concurrent assertions, and a failing one ends the test with an assertion
-error.
+error. Both builds bind the same checkers.
 
 .. list-table::
    :header-rows: 1
@@ -80,15 +88,56 @@ error.
        count and the drain. The record order is left out with
        ``CHECK_ORDER = 0``, because it counts sequence numbers from reset and
        every run numbers its windows from zero.
-
-``etq_arm_rules`` and ``etq_queue_rules`` are not bound. The arm rules do not
-model a table commit during a decision, and the queue rules need pushes that
-carry their own push number.
+   * - ``etq_arm_rules``
+     - ``etq_branch``
+     - The reference arms and the outcome of every armed wait at its hand-off
+       cycle, taken, not taken or timed out, the TIMEOUT event, each start
+       with its waveform on sample 0 and each collision. The wait contract
+       that the proof assumes is asserted. Outside the proof the table is not
+       held, so the checker keeps every value that each entry held at the
+       unit's table port from the cycle after the satisfying word's ADC word
+       up to the hand-off cycle. A commit in that span may or may not be seen,
+       so the checker accepts a winner and actions that some choice of old and
+       new entries gives, and requires what every choice gives. It reports
+       one cycle after the hand-off.
+   * - ``etq_queue_sim_rules``
+     - ``etq_sequencer``
+     - A reference for each queue, written for simulation alone, that keeps
+       every accepted push in its own list. Each delivery must be a pushed
+       instruction of its kind with its fields, on its own word or late on
+       ``W + 15`` with LATE in the same cycle, and every older instruction
+       that it passes must be for a later word, an illegal opcode or a second
+       command of its kind. Nothing is delivered after a WAIT_BRANCH until its
+       outcome, an outcome comes only for a delivered wait, and a taken one
+       discards the next ``skip`` instructions, pushed or not. STOP empties
+       the list and any skip still owed, and CLEAR makes the listed
+       instructions optional. Every drop raises ILLEGAL, a settled queue has
+       raised no other, and an instruction that can issue is delivered within
+       64 cycles and 64 words. The proof's ``etq_queue_rules`` needs pushes
+       that carry their own push number and stays in the proof
 
 To confirm that the bound checkers are live, each was once given a false
 property on a copy of the worktree, and the tests ``top_preroll_small`` and
 ``top_windows_short_small`` (``a_preroll``, ``a_close``) and
 ``top_chain_small`` (``a_record_tone``) failed on them with assertion errors.
+The arm rules and the queue reference were tried against faults planted in the
+RTL of a copy of the worktree (never in the product), each with the test
+``top_chain_small``, and each fault ended the test with an assertion error of
+the checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Assertion
+   * - The branch unit never raises a collision
+     - ``a_collision`` of ``etq_arm_rules``, in the collision test
+   * - A drive queue fetches its next instruction one place too far
+     - ``a_queue_delivered`` of ``etq_queue_sim_rules``, a PLAY of drive
+       queue 1 never delivered (the queue's own target assertion also fired)
+   * - The queues never raise LATE
+     - ``a_queue_late`` of ``etq_queue_sim_rules``, at the late instruction
+       of the feedback latency test
 
 Proofs
 ------
@@ -118,7 +167,7 @@ Proofs
        records plus the offered transfer held, records of a tone in window
        order with no gap except a counted drop, and each record's payload
        the one it arrived with
-     - bmc, depth 12
+     - bmc, depth 14
    * - ``result_stream_cover``
      - as above
      - Reached: a drop after 16 staged records (step 20), a record taken
@@ -143,7 +192,8 @@ Proofs
        the next run
      - cover, depth 72
    * - ``branch``
-     - ``etq_timebase`` and ``etq_branch``, one tone and two drive channels
+     - ``etq_timebase`` and ``etq_branch``, one tone, two drive channels and
+       eight live table entries
      - Reference arms and decision model: an outcome exactly at the hand-off
        cycle (close word plus 20, or deadline plus 20), none otherwise, taken
        exactly when an entry in range matches the vector after the close
@@ -190,7 +240,7 @@ Proofs
        stays behind once the closes stop. The fixed result is the word's last
        close, once, and the record of a word's last close carries the fixed
        result's state and leakage
-     - bmc, depth 14
+     - bmc, depth 16
    * - ``tone_results_cover``
      - as above
      - Reached: a backlog of ten closes, and the record of a watched last
@@ -214,10 +264,10 @@ Abstractions
      - Word compare, arms, result vector, table match, range pick, start
        resolve and the hold line
    * - The branch table is one symbolic table for the whole trace, with the
-       entries from 2 on disabled so that the first-match search converges at
+       entries from 8 on disabled so that the first-match search converges at
        the hand-off depth. Commits are not modelled
      - ``branch``
-     - Every field of entries 0 and 1, and the arms' full entry ranges
+     - Every field of entries 0 to 7, and the arms' full entry ranges
    * - One tone only, as in the earlier two-lane proof, where two tones had
        not passed the first outcome frame (38) after five minutes
      - ``branch``
@@ -285,7 +335,7 @@ from the settings port.
 Results
 -------
 
-.. list-table:: Last run of ``make formal FORMAL_JOBS=8`` (eight proofs at a time, on a shared machine)
+.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a shared machine)
    :header-rows: 1
 
    * - Proof
@@ -293,50 +343,59 @@ Results
      - Seconds
    * - ``regs_axi``
      - PASS
-     - 2
+     - 1
    * - ``result_stream``
      - PASS
-     - 50
+     - 195
    * - ``result_stream_cover``
      - PASS
-     - 8
+     - 5
    * - ``timebase_drain``
      - PASS
-     - 168
+     - 111
    * - ``timebase_preroll``
      - PASS
-     - 174
+     - 117
    * - ``timebase_cover``
      - PASS
-     - 10
+     - 6
    * - ``branch``
      - PASS
-     - 170
+     - 230
    * - ``branch_cover``
      - PASS
-     - 172
+     - 229
    * - ``queues``
      - PASS
-     - 235
+     - 207
    * - ``boxcar``
      - PASS
-     - 162
+     - 141
    * - ``tone_results``
      - PASS
-     - 43
+     - 98
    * - ``tone_results_cover``
      - PASS
-     - 19
+     - 14
 
-The whole run took 3 minutes 55 seconds of wall time, measured around ``make
-formal FORMAL_JOBS=8`` on eight cores while other jobs loaded the machine (a
-load average of up to 14). The longest proof, ``queues``, sets the wall time.
-At 235 s it keeps a margin to the 420 s time-out, but a slower or busier
-machine narrows it. Its depth is 13 steps, one less than before, because the
-checks of each command's own word and sample made the fourteenth step too
-slow for the time-out. ``boxcar`` is bounded at 30 steps instead of 34, after a
-run at 34 steps took 373 s while other proofs shared the machine. The planted
-faults of both proofs were found at steps 27 and 12, inside the new depths.
+The whole run took 11 minutes 18 seconds of wall time, measured around ``make
+formal FORMAL_JOBS=2`` while other jobs loaded the machine (a load average of
+8 to 13). CI runs one proof per core, so its wall time cannot be less than the
+longest proof, ``branch`` at 230 s here. A run with eight proofs at a time was
+not repeated after these changes. Before them it took 3 minutes 55 seconds,
+with ``queues`` longest at 235 s.
+
+``result_stream`` is bounded at 14 steps instead of 12 and ``tone_results`` at
+16 instead of 14. Tried alone, ``result_stream`` at 18 steps and
+``tone_results`` at 20 did not finish within the 420 s time-out. ``tone_results`` reached step 16 after
+202 s of that run, so a deeper bound would leave no margin. The branch proof
+now keeps eight table entries live instead of two. Alone it took 176 s (four
+entries) and 225 s (eight entries), and ``branch_cover`` 197 s and 249 s, so
+eight entries cost about as much as two did under a similar load. ``queues``
+stays at 13 steps, because the fourteenth step was too slow for the time-out,
+and ``boxcar`` at 30 steps, after a run at 34 steps took 373 s while other
+proofs shared the machine. The planted faults of both proofs were found at
+steps 27 and 12, inside these depths.
 
 Reaching the checks
 -------------------
@@ -401,15 +460,18 @@ What is not proved
 * Liveness beyond the stated bounds, such as a push that is eventually
   delivered. The bounded proofs hold only to their depth.
 * At the result paths, that no close stays behind. A backlog of ten closes
-  needs about 20 cycles to drain, beyond the depth of 14, so a close lost at
+  needs about 20 cycles to drain, beyond the depth of 16, so a close lost at
   the end of a trace is not seen. Loss before a later record shows as a gap in
   the order.
 * At the result stream, drops and a full staging. A drop needs 17 stalled
   records, so it is reached by the cover run at depth 22, but the accounting
-  and order are proved only to depth 12, where at most ten records are staged.
+  and order are proved only to depth 14, which cannot fill the staging.
 * CLEAR, illegal opcodes, duplicate commands and late instructions at the
-  queues, and instructions of other kinds than WINDOW that share a word.
-* Table commits during a decision, and table entries from 2 on.
+  queues, and instructions of other kinds than WINDOW that share a word. The
+  simulation reference ``etq_queue_sim_rules`` checks them in the top-level
+  tests, where a CLEAR leaves the listed instructions unchecked.
+* Table commits during a decision, and table entries from 8 on. Commits are
+  checked in simulation only, by ``etq_arm_rules``.
 * Two tones at the branch unit, and a tone mask with more than one tone.
 * A new run at the result paths, and the discriminators themselves.
 * The whole register file (``etq_regs``), the pulse player and the top level.

@@ -26,12 +26,6 @@ Not built yet
        line, the result paths, the result stream and the sequencer are still
        plain cocotb tests. Every top-level test and the boxcar, NCO and
        register testbenches run on pyuvm.
-   * - Arm and queue rules in simulation
-     - The formal checkers of arms against outcomes (``etq_arm_rules``) and
-       of pushes against deliveries (``etq_queue_rules``) rely on
-       assumptions that hold only in their proofs (a constant branch table,
-       pushes tagged with their number), so they are not bound into the
-       top-level simulations. The other four checkers are.
 
 Weaknesses
 ----------
@@ -88,9 +82,21 @@ Weaknesses
        50 ps, so a small change can bring back a failing path.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
-       and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
-       one tone and two table entries, and the result stream and result path
-       proofs see drops and long backlogs only in their cover runs.
+       and the formal proofs document gives each depth and cut. The branch
+       proof takes one tone and eight live table entries, the queue proof
+       stops at 13 steps, and the result stream (14 steps) and result path
+       (16 steps) proofs see drops and long backlogs only in their cover runs.
+   * - Arm and queue rules in simulation
+     - The queue reference bound into the top-level tests follows the push
+       order but not the issue cycles, so it does not check LEVEL, the rate
+       bound or the resume distance, only that each instruction is delivered
+       within eight cycles of its turn. It treats the instructions present at
+       a CLEAR as optional and stops checking a queue that holds a skip or a
+       wait at a CLEAR until the queue is empty again. It judges a dropped
+       second command of a kind by the deliveries of that kind, so two
+       identical instructions of which one is dropped can be told apart only
+       by LATE. The arm rules accept, for a commit inside a decision's span,
+       any outcome that some choice of old and new entries gives.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
