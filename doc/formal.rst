@@ -111,10 +111,12 @@ error. Both builds bind the same checkers.
        outcome, an outcome comes only for a delivered wait, and a taken one
        discards the next ``skip`` instructions, pushed or not. STOP empties
        the list and any skip still owed, and CLEAR makes the listed
-       instructions optional. Every drop raises ILLEGAL, a settled queue has
-       raised no other, and an instruction that can issue is delivered within
-       64 cycles and 64 words. The proof's ``etq_queue_rules`` needs pushes
-       that carry their own push number and stays in the proof
+       instructions optional. Every drop raises ILLEGAL, and a settled queue has
+       raised no other. The oldest instruction must be delivered by its own
+       word, or late once it has been the oldest for eight cycles, eight
+       cycles after its push and after the last outcome. The proof's
+       ``etq_queue_rules`` needs pushes that carry their own push number and
+       stays in the proof.
 
 To confirm that the bound checkers are live, each was once given a false
 property on a copy of the worktree, and the tests ``top_preroll_small`` and
