@@ -125,7 +125,9 @@ property on a copy of the worktree, and the tests ``top_preroll_small`` and
 The arm rules and the queue reference were tried against faults planted in the
 RTL of a copy of the worktree (never in the product), each with the test
 ``top_chain_small``, and each fault ended the test with an assertion error of
-the checker.
+the checker. The collision and LATE faults were also run on Verilator
+(``dv/run_tests.py --sim verilator``), which stopped at the same assertion in
+the same cycle.
 
 .. list-table::
    :header-rows: 1
