@@ -90,7 +90,7 @@ Weaknesses
      - The queue reference bound into the top-level tests follows the push
        order but not the issue cycles, so it does not check LEVEL, the rate
        bound or the resume distance, only that each instruction is delivered
-       within eight cycles of its turn. It treats the instructions present at
+       on its own word or, when late, within eight cycles of its turn. It treats the instructions present at
        a CLEAR as optional and stops checking a queue that holds a skip or a
        wait at a CLEAR until the queue is empty again. It judges a dropped
        second command of a kind by the deliveries of that kind, so two
