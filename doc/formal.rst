@@ -143,6 +143,13 @@ the same cycle.
      - ``a_queue_late`` of ``etq_queue_sim_rules``, at the late instruction
        of the feedback latency test
 
+A fourth fault made the branch unit decide on a copy of the table 40 cycles
+old (``top_windows_load_small``) and 300 cycles old
+(``top_feedback_random_small``). Neither test nor checker saw it, because no
+top-level test commits a table entry near a decision that uses it. The
+checker's handling of a commit inside a decision's span is therefore not
+shown to be live.
+
 Proofs
 ------
 

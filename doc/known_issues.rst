@@ -96,7 +96,9 @@ Weaknesses
        second command of a kind by the deliveries of that kind, so two
        identical instructions of which one is dropped can be told apart only
        by LATE. The arm rules accept, for a commit inside a decision's span,
-       any outcome that some choice of old and new entries gives.
+       any outcome that some choice of old and new entries gives. No top-level
+       test commits a table entry near a decision that uses it, so that part
+       of the arm rules has not been seen to fire.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
