@@ -21,12 +21,6 @@ Not built yet
        gate-level test from X
      - Not written yet. The design had to reach its final windowing and
        timing first, which ``make synth`` now shows for both builds.
-   * - Arm and queue rules in simulation
-     - The formal checkers of arms against outcomes (``etq_arm_rules``) and
-       of pushes against deliveries (``etq_queue_rules``) rely on
-       assumptions that hold only in their proofs (a constant branch table,
-       pushes tagged with their number), so they are not bound into the
-       top-level simulations. The other four checkers are.
 
 Weaknesses
 ----------
@@ -83,9 +77,24 @@ Weaknesses
        50 ps, so a small change can bring back a failing path.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
-       and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
-       one tone and two table entries, and the result stream and result path
-       proofs see drops and long backlogs only in their cover runs.
+       and ``doc/formal.rst`` gives each depth and cut. The branch
+       proof takes one tone and eight live table entries, the queue proof
+       stops at 13 steps, and the result stream (14 steps) and result path
+       (16 steps) proofs see drops and long backlogs only in their cover runs.
+   * - Arm and queue rules in simulation
+     - The queue reference bound into the top-level tests follows the push
+       order but not the issue cycles, so it does not check LEVEL, the rate
+       bound or the resume distance, only that each instruction is delivered
+       on its own word or, when late, within eight cycles of its turn. It
+       treats the instructions present at a CLEAR as optional and stops
+       checking a queue that holds a skip or a wait at a CLEAR until the
+       queue is empty again. It judges a dropped
+       second command of a kind by the deliveries of that kind, so two
+       identical instructions of which one is dropped can be told apart only
+       by LATE. The arm rules accept, for a commit inside a decision's span,
+       any outcome that some choice of old and new entries gives. No top-level
+       test commits a table entry near a decision that uses it, so that part
+       of the arm rules has not been seen to fire.
    * - Unit bench agents
      - The boxcar, readout line, result path and result stream benches drive
        all inputs of their unit from one driver, and every unit bench feeds
