@@ -22,7 +22,7 @@ SHADOW_LEAD = 50
 TIMEOUT_MARGIN = 10
 FIRST_ENTRY = 1
 KINDS = ("wave", "channel", "taken_to_not", "not_to_taken")
-# Words of a feedback pulse compared between the old and the new entry
+# Words of each feedback pulse that tell the old entry from the new
 PULSE_WORDS = 4
 
 
@@ -58,7 +58,8 @@ def entry_pair(kind, tone, state, channel, rng):
     miss = (1 - state) << tone
     wave = int(rng.integers(4))
     if kind == "wave":
-        return Entry(bit, match, ((channel, wave),)), Entry(bit, match, ((channel, (wave + 1 + int(rng.integers(3))) % 4),))
+        other = (wave + 1 + int(rng.integers(3))) % 4
+        return Entry(bit, match, ((channel, wave),)), Entry(bit, match, ((channel, other),))
     if kind == "channel":
         other = (channel + 1 + int(rng.integers(N - 1))) % N
         return Entry(bit, match, ((channel, wave),)), Entry(bit, match, ((other, wave),))
@@ -168,7 +169,7 @@ def resolve(env, decisions, horizon):
             raise DesignError(f"{d.describe()}: the model satisfies the arm at"
                               f" {None if arm is None else arm.satisfied_word}")
 
-    # Entries the model allows for each evaluation
+    # List the entries that the model allows for each evaluation
     regs = Registers(BUILD)
     for write in writes:
         regs.write(*write)
@@ -181,7 +182,7 @@ def resolve(env, decisions, horizon):
             raise DesignError(f"{d.describe()}: the old and new entries are the same to the model")
         d.allowed = {name for name, value in (("old", old), ("new", new)) if value in options}
 
-    # Predictions with every commit seen and with none seen
+    # Predict with every commit seen and with none seen
     seen_all = BlockModel(BUILD, moved(writes, decisions, lambda d: run.cycle_of_word(d.close_word)),
                           env.adc, horizon).predict()
     unseen_all = BlockModel(BUILD, moved(writes, decisions,
@@ -254,9 +255,12 @@ async def run_sweep(sequence, name, seed, offsets):
         await env.until_word(end_word)
         env.save(f"{name}_port_writes.json")
         problems.extend(resolve(env, decisions, env.cycle))
+        for problem in problems:
+            env.log.error(f"{name}: {problem}")
         return await verify(env, name)
 
     prediction = await env.run(steps(), max_cycles=budget)
+    settled = len(problems)
 
     # Compare the model's arms with what the DAC showed
     by_key = {(a.channel, a.word, a.offset): a for a in prediction.arms if a.word is not None}
@@ -279,7 +283,7 @@ async def run_sweep(sequence, name, seed, offsets):
     env.log.info(f"{name}: {counts['old']} decisions saw the old entry, at offsets"
                  f" {min(old_offsets, default=None)} to {max(old_offsets, default=None)}, and {counts['new']}"
                  f" the new one, at offsets {min(new_offsets, default=None)} to {max(new_offsets, default=None)}")
-    for problem in problems:
+    for problem in problems[settled:]:
         env.log.error(f"{name}: {problem}")
     assert not problems, f"{len(problems)} decisions disagree with the model"
     assert spans >= {("old",), ("new",), ("new", "old")}, f"the sweep covers only {sorted(spans)}"
