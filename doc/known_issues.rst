@@ -92,9 +92,18 @@ Weaknesses
        second command of a kind by the deliveries of that kind, so two
        identical instructions of which one is dropped can be told apart only
        by LATE. The arm rules accept, for a commit inside a decision's span,
-       any outcome that some choice of old and new entries gives. No top-level
-       test commits a table entry near a decision that uses it, so that part
-       of the arm rules has not been seen to fire.
+       any outcome that some choice of old and new entries gives.
+       ``top_table_commit_*`` runs 57 decisions, each on its own entry, and
+       commits the entry's new version from 8 cycles before to 48 cycles
+       after the acceptance of the decision's satisfying ADC word, one offset
+       per decision. The model leaves a commit inside the span open, so the
+       test asks it for the commit at each end of the span and takes the
+       outcome that the DAC shows. On a copy whose branch unit decided on a
+       table 40 cycles old, ``a_outcome_kind`` and ``a_start`` of the arm
+       rules fired and the DAC and branch scoreboards failed. A table 15
+       cycles old failed only on the commit accepted in the ADC word's own
+       cycle. One a cycle old passed, as the specification allows, because
+       the design sees commits accepted up to 14 cycles after the ADC word.
    * - Unit bench agents
      - The boxcar, readout line, result path and result stream benches drive
        all inputs of their unit from one driver, and every unit bench feeds

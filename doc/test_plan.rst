@@ -30,6 +30,8 @@ What is checked
    * - Exactly one action per satisfied branch, and none otherwise
      - Branch scoreboard in every top-level test, ``top_feedback_*``,
        ``branch_large``, ``branch_small``
+   * - A decision sees a table commit in the cycles that the specification allows
+     - ``top_table_commit_*``
    * - Window close to the first conditional DAC sample is 32 cycles
      - ``top_feedback_latency_*``, ``top_chain_*``
    * - Integral within 2^-14 of the full-scale integral
