@@ -59,8 +59,10 @@ Checkers in simulation
 
 ``rtl/etq_common.f`` reads ``formal/etq_sim.f``, which binds six checkers into
 the units of every top-level test inside ``ifndef SYNTHESIS``. They run as
-concurrent assertions, and a failing one ends the test with an assertion
-error. Both builds bind the same checkers.
+concurrent assertions. The simulator reports a failing one as an error and
+exits with a failing status, which fails the run in ``dv/run_tests.py`` even
+where the cocotb test itself goes on and passes. Both builds bind the same
+checkers.
 
 .. list-table::
    :header-rows: 1
@@ -145,10 +147,12 @@ the same cycle.
 
 A fourth fault made the branch unit decide on a copy of the table 40 cycles
 old (``top_windows_load_small``) and 300 cycles old
-(``top_feedback_random_small``). Neither test nor checker saw it, because no
-top-level test commits a table entry near a decision that uses it. The
-checker's handling of a commit inside a decision's span is therefore not
-shown to be live.
+(``top_feedback_random_small``), and neither test saw it, because neither
+commits a table entry near a decision. ``test_table_commit.commit_sweep``
+now does. With the table 40 cycles old it fails on its own check, on the DAC
+and branch scoreboards and on ``a_outcome_kind`` and ``a_start`` of the arm
+rules, and with the table 15 cycles old on ``a_start`` and the scoreboards.
+A table one cycle old is not caught, and the specification allows it.
 
 Proofs
 ------
