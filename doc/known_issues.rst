@@ -104,6 +104,12 @@ Weaknesses
        cycles old failed only on the commit accepted in the ADC word's own
        cycle. One a cycle old passed, as the specification allows, because
        the design sees commits accepted up to 14 cycles after the ADC word.
+   * - Table entry never seen mixed
+     - Each decision of ``top_table_commit_*`` changes either the match or
+       the action of its entry, never both, so an evaluation that took the
+       match of one version and the action of the other would look like one
+       of the two versions. The branch unit bench's ``table_change`` covers a
+       mix of fields at unit level.
    * - Unit bench agents
      - The boxcar, readout line, result path and result stream benches drive
        all inputs of their unit from one driver, and every unit bench feeds
