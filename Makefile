@@ -61,3 +61,31 @@ coverage:
 	$(PYTHON) scripts/coverage.py --runs $(BUILD_DIR)/coverage/runs --expect $(COVERAGE_RUNS) \
 	  --out $(BUILD_DIR)/coverage/report || status=1; \
 	exit $$status
+
+.PHONY: pnr pnr-report
+
+include tools/pnr.mk
+
+PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr_units.txt)
+
+.PHONY: $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=pnr-equiv-%)
+
+# Lay out and prove every unit, going on past a failed one, then fail if any failed
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-equiv-$$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py --equivalence --out $(BUILD_DIR)/pnr/summary.txt || status=1; \
+	exit $$status
+
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	$(PNR_CMD) $*
+	$(PYTHON) scripts/pnr_report.py $*
+
+$(PNR_UNITS:%=pnr-equiv-%): pnr-equiv-%:
+	$(PNR_EQUIV_CMD) $*
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --equivalence --out $(BUILD_DIR)/pnr/summary.txt
