@@ -24,6 +24,10 @@ export PLACE_DENSITY = $(word 5,$(PNR_ROW))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# Place the pins on every track. Inner units such as the branch unit have over 10,000 port
+# bits, which would otherwise need a die several times larger than their cells.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
