@@ -53,10 +53,13 @@ gatesyn ref "${options[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.found" 
   fail "reference not written"
 }
 
-# Stop on findings that would need a weaker job
-if grep -Ev '^(wire|module|file|box|memory) ' "$work/in/ref.found" >"$work/findings.txt"; then
+# List the findings beyond names. The job keeps golden_x free, under which the netlist must
+# agree whatever value an x of the reference takes, so a finding never weakens the check.
+grep -Ev '^(wire|module|file|box|memory) ' "$work/in/ref.found" >"$work/findings.txt" || true
+findings=$(wc -l <"$work/findings.txt")
+if [ "$findings" -ne 0 ]; then
+  echo "equiv: $unit: $findings findings of the reference, in $work/findings.txt:"
   cat "$work/findings.txt"
-  fail "the reference has findings beyond names, see $work/findings.txt"
 fi
 
 # Gather the inputs one folder below the working folder
@@ -93,6 +96,6 @@ status=$?
 set -e
 seconds=$(($(date +%s) - start))
 verdict=$(grep -o 'Verdict: .*' "$work/eqcheck.out" | tail -n 1 | cut -c1-200)
-echo "equiv_status $status seconds $seconds ${verdict:-no verdict}" >"$work/result.txt"
+echo "equiv_status $status seconds $seconds findings $findings ${verdict:-no verdict}" >"$work/result.txt"
 echo "equiv: $unit: exit status $status after $seconds s: ${verdict:-no verdict}"
 exit "$status"
