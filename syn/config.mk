@@ -34,6 +34,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
                          $(LIB_DIR)/fakeram7_256x256.lib
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr_macros.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for synthesis and repair, both corners for timing
