@@ -23,7 +23,7 @@ class ReportError(Exception):
 
 def read_text(path):
     if not path.is_file():
-        raise ReportError(f"missing {path.relative_to(ROOT)}")
+        raise ReportError(f"missing {path}")
     return path.read_text(errors="replace")
 
 
