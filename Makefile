@@ -80,3 +80,31 @@ gatesim:
 	fi
 	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --build $(BUILD_DIR)/gate \
 	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%) $(if $(GATESIM_RUNS),--filter $(GATESIM_RUNS))
+
+.PHONY: pnr pnr-report
+
+include tools/pnr.mk
+
+PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr_units.txt)
+
+.PHONY: $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=pnr-equiv-%)
+
+# Lay out and prove every unit, going on past a failed one, then fail if any failed
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-equiv-$$unit || status=1; \
+	done; \
+	$(PYTHON) scripts/pnr_report.py --equivalence --out $(BUILD_DIR)/pnr/summary.txt || status=1; \
+	exit $$status
+
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	$(PNR_CMD) $*
+	$(PYTHON) scripts/pnr_report.py $*
+
+$(PNR_UNITS:%=pnr-equiv-%): pnr-equiv-%:
+	$(PNR_EQUIV_CMD) $*
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --equivalence --out $(BUILD_DIR)/pnr/summary.txt
