@@ -46,6 +46,16 @@ def split(sample):
     return sample // SAMPLES_PER_WORD, sample % SAMPLES_PER_WORD
 
 
+def expected_arms(intents):
+    """An intent check that every planned arm ends as the test expects."""
+
+    def intent(reference):
+        for wait, kind, index, close in intents:
+            expect_arm(reference, wait, kind, index, close)
+
+    return intent
+
+
 class HandoffSingleToneSequence(BranchSequence):
     async def body(self):
         plan = Plan("handoff", N_TONES, N_DRIVE, seed=101)
@@ -78,9 +88,7 @@ class HandoffSingleToneSequence(BranchSequence):
             else:
                 intents.append((wait, "not taken", None, close))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
+        intent = expected_arms(intents)
 
         board, reference = await self.run_plan(plan, intent)
         latencies = board.handoff_latencies(plan, reference)
@@ -142,9 +150,7 @@ class LastCloseToneSequence(BranchSequence):
             taken = state if first < 16 else not state
             intents.append((wait, "taken" if taken else "not taken", first if taken else None, close))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
+        intent = expected_arms(intents)
 
         print(f"last_close: {count} arms, mask sizes {sorted(sizes.items())}")
         board, reference = await self.run_plan(plan, intent)
@@ -197,11 +203,7 @@ class WaitOffsetRuleSequence(BranchSequence):
             wait = run.wait(channel, word, offset, state_bit(tone), tone, tone, timeout=6, label=case)
             intents.append((wait, kind, tone if kind == "taken" else None, satisfied))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print("wait_offset: before the wait's sample never counts, on and after it count, offsets 0 to 7")
 
 
@@ -238,11 +240,7 @@ class TwoResultsOneWordSequence(BranchSequence):
             # The later close leaves state and leak swapped against the earlier one
             intents.append((wait, "taken", 1 if first_state else 0, word))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print(f"two_in_word: {count} words with two closes of one tone, later close won")
 
 
@@ -279,11 +277,7 @@ class ManyResultsOneWordSequence(BranchSequence):
             wait = run.wait(channel, word, wait_offset, 1, 0, 1, timeout=2)
             intents.append((wait, "taken", 0 if final_state else 1, word))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print(f"many_in_word: {count} words with three to eight closes of one tone, last close won")
 
 
@@ -345,11 +339,7 @@ class EmptyMaskSequence(BranchSequence):
         else:
             print("empty_mask: every tone is present in this build, absent-tone cases not run")
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print(f"empty_mask: {len(intents)} arms decided on the wait's word")
 
 
@@ -451,11 +441,7 @@ class EntrySelectionSequence(BranchSequence):
             intents.append((wait, "taken" if winner is not None else "not taken", winner, close))
             word += spacing
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print(
             f"entries: {len(cases)} arms on a table of 64 distinct entries, "
             f"{len(several_cases)} on a table with several matches and a disabled entry"
@@ -509,11 +495,7 @@ class TimeoutDeadlineSequence(BranchSequence):
         wait = run.wait(channel, word, 7, 1, 0, 1, timeout=0xFFFF, label="largest timeout")
         intents.append((wait, "taken", 0, word + 4))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print(f"timeout: {len(intents)} arms, deadline cases for timeouts 0, 1, 5, 37 and 1000 words")
 
 
@@ -625,9 +607,7 @@ class CollisionSequence(BranchSequence):
         intents.append((run.wait(0, 240, 0, 1, 10, 10, timeout=4), "taken", 10, 241))
         intents.append((run.wait(1, 240, 0, 2, 3, 3, timeout=4), "taken", 3, 242))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
+        intent = expected_arms(intents)
 
         board, _ = await self.run_plan(plan, intent)
         for label, word, _, starts, collisions in rounds:
@@ -724,11 +704,7 @@ class AbortedResultsSequence(BranchSequence):
         wait = run.wait(1, word, 0, 1, 0, 1, timeout=5, label="only aborted")
         intents.append((wait, "timeout", None, None))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print("aborted: aborted closes did not satisfy arms and left the vector unchanged")
 
 
@@ -824,11 +800,7 @@ class StartClearsVectorSequence(BranchSequence):
         wait = second.wait(1, 60, 0, state_bit(2), 0, 2, timeout=4, label="tone 2 after START")
         intents.append((wait, "taken", 1, 61))
 
-        def intent(reference):
-            for wait, kind, index, close in intents:
-                expect_arm(reference, wait, kind, index, close)
-
-        await self.run_plan(plan, intent)
+        await self.run_plan(plan, expected_arms(intents))
         print("start_clear: the second run's vector held only its own results")
 
 
