@@ -7,8 +7,10 @@ from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
     uvm_component,
+    uvm_env,
     uvm_sequence,
     uvm_sequence_item,
+    uvm_sequencer,
     uvm_test,
 )
 
@@ -106,6 +108,29 @@ class CycleMonitor(uvm_component):
                 )
             previous = item
             self.ap.write(self.sample(item) if item.observe else self.unsampled(item))
+
+
+class CycleEnv(uvm_env):
+    """One driver on a sequencer, and a monitor that feeds the predictor and the scoreboard."""
+
+    driver_class = None
+    monitor_class = None
+    predictor_class = None
+    scoreboard_class = None
+
+    def build_phase(self):
+        self.context = ConfigDB().get(self, "", "CONTEXT")
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = self.driver_class("driver", self)
+        self.monitor = self.monitor_class("monitor", self)
+        self.predictor = self.predictor_class("predictor", self)
+        self.scoreboard = self.scoreboard_class("scoreboard", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.monitor.ap.connect(self.predictor.analysis_export)
+        self.monitor.ap.connect(self.scoreboard.analysis_export)
+        self.predictor.ap.connect(self.scoreboard.expected_export)
 
 
 class CycleTest(uvm_test):

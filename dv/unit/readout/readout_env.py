@@ -7,14 +7,12 @@ from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
     uvm_driver,
-    uvm_env,
     uvm_get_port,
-    uvm_sequencer,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from model import dsp
 from readout_bench import (
     CFG_W,
@@ -440,20 +438,11 @@ class ReadoutScoreboard(uvm_subscriber):
         assert not errors, f"{self.test_name}: {len(errors)} mismatches"
 
 
-class ReadoutEnv(uvm_env):
-    def build_phase(self):
-        self.context = ConfigDB().get(self, "", "CONTEXT")
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = ReadoutDriver("driver", self)
-        self.monitor = ReadoutMonitor("monitor", self)
-        self.predictor = ReadoutPredictor("predictor", self)
-        self.scoreboard = ReadoutScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.monitor.ap.connect(self.predictor.analysis_export)
-        self.monitor.ap.connect(self.scoreboard.analysis_export)
-        self.predictor.ap.connect(self.scoreboard.expected_export)
+class ReadoutEnv(CycleEnv):
+    driver_class = ReadoutDriver
+    monitor_class = ReadoutMonitor
+    predictor_class = ReadoutPredictor
+    scoreboard_class = ReadoutScoreboard
 
 
 class ReadoutTest(CycleTest):

@@ -5,14 +5,12 @@ from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
     uvm_driver,
-    uvm_env,
     uvm_get_port,
-    uvm_sequencer,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from readout_bench import guarded
 from results_bench import (
     BOXCAR_LATENCY,
@@ -260,20 +258,11 @@ class ResultsScoreboard(uvm_subscriber):
         assert not errors, f"{self.test_name}: {len(errors)} mismatches"
 
 
-class ResultsEnv(uvm_env):
-    def build_phase(self):
-        self.context = ConfigDB().get(self, "", "CONTEXT")
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = ResultsDriver("driver", self)
-        self.monitor = ResultsMonitor("monitor", self)
-        self.predictor = ResultsPredictor("predictor", self)
-        self.scoreboard = ResultsScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.monitor.ap.connect(self.predictor.analysis_export)
-        self.monitor.ap.connect(self.scoreboard.analysis_export)
-        self.predictor.ap.connect(self.scoreboard.expected_export)
+class ResultsEnv(CycleEnv):
+    driver_class = ResultsDriver
+    monitor_class = ResultsMonitor
+    predictor_class = ResultsPredictor
+    scoreboard_class = ResultsScoreboard
 
 
 class ResultsTest(CycleTest):

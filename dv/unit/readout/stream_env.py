@@ -7,14 +7,12 @@ from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
     uvm_driver,
-    uvm_env,
     uvm_get_port,
-    uvm_sequencer,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from stream_bench import (
     KEEP_W,
     RECORD_W,
@@ -262,20 +260,11 @@ class StreamScoreboard(uvm_subscriber):
         self.drops = self.run_drops
 
 
-class StreamEnv(uvm_env):
-    def build_phase(self):
-        self.context = ConfigDB().get(self, "", "CONTEXT")
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = StreamDriver("driver", self)
-        self.monitor = StreamMonitor("monitor", self)
-        self.predictor = StreamPredictor("predictor", self)
-        self.scoreboard = StreamScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.monitor.ap.connect(self.predictor.analysis_export)
-        self.monitor.ap.connect(self.scoreboard.analysis_export)
-        self.predictor.ap.connect(self.scoreboard.expected_export)
+class StreamEnv(CycleEnv):
+    driver_class = StreamDriver
+    monitor_class = StreamMonitor
+    predictor_class = StreamPredictor
+    scoreboard_class = StreamScoreboard
 
 
 class StreamTest(CycleTest):
