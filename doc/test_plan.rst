@@ -51,6 +51,14 @@ What is checked
    * - Rare handshakes, resets and queue rules that the other tests leave
        out
      - ``top_coverage_gaps_*``
+   * - Cases from reading the design: CLEAR during a wait and with skip
+       debt, a STOP before a cut, envelope wrap, dense PLAY offsets,
+       collisions around the stop word, the longest windows at both ends of a
+       word, and the stream staging filled from empty
+     - ``top_review_cases_*``
+   * - The synthesized netlist of the small build, from unknown register
+       values
+     - ``make gatesim`` (``dv/gate/runs.toml``), outside CI
 
 The corner cases named by the requirements are covered by
 ``test_one_sample_window_on_sample_7``, ``test_two_tones_same_frequency``,
