@@ -51,7 +51,7 @@ options+=(--tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H)
 options+=(--sdc "$root/syn/etq.sdc")
 
 # Start from empty folders, so that no report of an older run is read
-rm -rf "$out/synth" "$out/flow" "$out/run.txt" "$out/equiv"
+rm -rf "$out/synth" "$out/flow" "$out/run.txt" "$out/equiv" "$out/wiring.txt"
 mkdir -p "$out/synth"
 {
   echo "commit $(git -C "$root" rev-parse --short HEAD 2>/dev/null || echo unknown)"
@@ -97,3 +97,11 @@ if [ "$status" -ne 0 ]; then
   fail "layout exit status $status after $flow_seconds s"
 fi
 echo "pnr: $unit: layout done in $flow_seconds s"
+
+# Check the routed wiring by metal alone, which the router's DRC count does not cover
+echo "pnr: $unit: wiring check, log in $out/wiring.log"
+status=0
+PNR_ODB="$out/flow/results/asap7/$unit/base/6_final.odb" PNR_WIRING_REPORT="$out/wiring.txt" \
+  laypnr -exit "$root/tools/pnr_wiring.tcl" >"$out/wiring.log" 2>&1 || status=$?
+[ "$status" -eq 0 ] || fail "wiring check exit status $status"
+cat "$out/wiring.txt"
