@@ -138,6 +138,13 @@ def read_route(logs_dir, reports_dir):
     return violations
 
 
+def read_wiring(unit_dir):
+    words = read_text(unit_dir / "wiring.txt").split()
+    if len(words) != 2 or words[0] != "wiring_faults" or not words[1].isdigit():
+        raise ReportError(f"wiring.txt: cannot read '{' '.join(words)}'")
+    return int(words[1])
+
+
 def read_final(logs_dir):
     log = read_text(logs_dir / "6_report.log")
     table = re.search(r"^Cell type report:.*?^\s+Total\s+(\d+)\s+([\d.]+)$", log, re.MULTILINE | re.S)
@@ -192,6 +199,7 @@ def summarize(unit, build, need_equivalence):
     corners = read_corners(reports_dir / "6_corners.rpt")
     row.update(read_final(logs_dir))
     row["drc"] = read_route(logs_dir, reports_dir)
+    row["wiring"] = read_wiring(unit_dir)
     row["signal_nets"] = corners["signal_nets"]
     row["routed_nets"] = corners["routed_nets"]
     row["slack"] = corners["slack"]
@@ -199,6 +207,8 @@ def summarize(unit, build, need_equivalence):
         row["problems"].append(f"{row['signal_nets'] - row['routed_nets']} nets unrouted")
     if row["drc"]:
         row["problems"].append(f"{row['drc']} DRC violations")
+    if row["wiring"]:
+        row["problems"].append(f"{row['wiring']} wiring faults")
     for corner in CORNERS:
         for check in CHECKS:
             slack = corners["slack"][(corner, check)]
@@ -224,12 +234,12 @@ def summarize(unit, build, need_equivalence):
 def table(rows):
     header = [
         "Unit", "Cells (synthesis)", "Cells (layout)", "Area um2", "Routed nets", "DRC",
-        "WC setup", "WC hold", "BC setup", "BC hold", "Time s", "Equivalence", "Status",
+        "Wiring", "WC setup", "WC hold", "BC setup", "BC hold", "Time s", "Equivalence", "Status",
     ]
     lines = []
     for row in rows:
         if "slack" not in row:
-            cells = [row["unit"]] + ["-"] * 9 + [str(row.get("seconds", "-")), "-", row["status"]]
+            cells = [row["unit"]] + ["-"] * 10 + [str(row.get("seconds", "-")), "-", row["status"]]
         else:
             cells = [
                 row["unit"],
@@ -238,6 +248,7 @@ def table(rows):
                 f"{row['area']:.0f}",
                 f"{row['routed_nets']}/{row['signal_nets']}",
                 str(row["drc"]),
+                str(row["wiring"]),
             ]
             cells += [f"{row['slack'][(c, k)]:.1f}" for c in CORNERS for k in CHECKS]
             cells += [str(row["seconds"]), row["equivalence"], row["status"]]
