@@ -203,9 +203,9 @@ Results
 -------
 
 These figures were measured by ``make coverage`` inside a run of ``.ci/run``
-on a clean clone, on eight cores. The whole ``.ci/run`` took 30 minutes, of
-which the coverage step is one part. All 58 runs passed, with 219 test cases
-and no failure.
+on a clean clone, on eight cores, at commit a186285. The whole ``.ci/run``
+took 36 minutes, of which the coverage step is one part, while a layout run
+shared the machine. All 58 runs passed, with 219 test cases and no failure.
 
 .. list-table::
    :header-rows: 1
@@ -215,10 +215,10 @@ and no failure.
      - Result
      - Target
    * - Lines of ``rtl/*.sv``
-     - 1,286 of 1,286 (100.0%)
+     - 1,325 of 1,325 (100.0%)
      - 90%
    * - Branches of ``rtl/*.sv``
-     - 435 of 435 (100.0%)
+     - 445 of 445 (100.0%)
      - 90%
    * - Cover points
      - 181 of 181 hit
