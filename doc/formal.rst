@@ -396,9 +396,11 @@ Results
 The whole run took 11 minutes 18 seconds of wall time, measured around ``make
 formal FORMAL_JOBS=2`` while other jobs loaded the machine (a load average of
 8 to 13). CI runs one proof per core, so its wall time cannot be less than the
-longest proof, ``branch`` at 230 s here. A run with eight proofs at a time was
-not repeated after these changes. Before them it took 3 minutes 55 seconds,
-with ``queues`` longest at 235 s.
+longest proof, ``branch`` at 230 s here. In a run of ``.ci/run`` on a clean
+clone with eight proofs at a time, while a layout run took four of the eight
+cores, every proof passed and ``queues`` took longest, 340 s against its
+420 s time-out. The wall time of that step was not recorded. Before these changes it took 3 minutes 55
+seconds, with ``queues`` longest at 235 s.
 
 ``result_stream`` is bounded at 14 steps instead of 12 and ``tone_results`` at
 16 instead of 14. Tried alone, ``result_stream`` at 18 steps and
