@@ -59,11 +59,12 @@ Weaknesses
      - The boxcar with per-sample masks and prefix sums is about twice the
        size of the earlier two-lane boxcar, and the close buffers, the second
        discriminator per tone and the 16-record staging add more state. The
-       small build grew from 97,886 to 125,552 registers (``make synth``).
+       small build grew from 97,886 to 125,596 registers (``make synth``).
    * - Setup margin
-     - ``make synth`` meets the clock with 31 ps (large) and 35 ps (small) of
-       worst setup slack. Runs of the same sources have differed by up to
-       50 ps, so a small change can bring back a failing path.
+     - ``make synth`` meets the clock with 27 ps (large) and 82 ps (small) of
+       worst setup slack, and its layout estimate leaves 0 ps to spare in
+       both builds. Runs of the same sources have differed by up to 50 ps,
+       so a small change can bring back a failing path.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
        and ``doc/formal.rst`` gives each depth and cut. The branch
