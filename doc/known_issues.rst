@@ -125,6 +125,10 @@ Weaknesses
        among them the queues' target and reach registers, which take the
        unwritten RAM's output while their queue is empty. The RTL shows the
        same, and every control output is known.
+   * - Length of the queue module
+     - ``rtl/etq_seq_queue.sv`` holds about 650 lines of logic, past the
+       guide of about 600 for one module. It is not split yet, because the
+       queue proof and the sequencer bench list its file by name.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
