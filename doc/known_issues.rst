@@ -127,8 +127,9 @@ Weaknesses
        same, and every control output is known.
    * - Length of the queue module
      - ``rtl/etq_seq_queue.sv`` holds about 650 lines of logic, past the
-       guide of about 600 for one module. It is not split yet, because the
-       queue proof and the sequencer bench list its file by name.
+       guide of about 600 for one module. It was not split for this release.
+       A split also changes the file lists of the queue proof and the
+       sequencer bench, which name the file.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
