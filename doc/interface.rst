@@ -448,9 +448,7 @@ word meet in the player: the feedback start wins and the PLAY is dropped. A
 channel counts one collision for a word, whatever was dropped on it.
 
 A collision belongs to the word of the starts that meet, and it is counted as
-an event of the cycle in which ``W`` reads that word. A collision on a word
-after the stop word is therefore never counted (see "STOP, START and the
-drain").
+an event of the cycle in which ``W`` reads that word.
 
 Table entries
 ^^^^^^^^^^^^^
