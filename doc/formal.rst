@@ -399,7 +399,9 @@ formal FORMAL_JOBS=2`` while other jobs loaded the machine (a load average of
 longest proof, ``branch`` at 230 s here. In a run of ``.ci/run`` on a clean
 clone with eight proofs at a time, while a layout run took four of the eight
 cores, every proof passed and ``queues`` took longest, 340 s against its
-420 s time-out. The wall time of that step was not recorded. Before these changes it took 3 minutes 55
+420 s time-out. The wall time of that step was not recorded. In the next
+run, at commit 71ea513 and with nothing else on the machine, ``queues`` took
+236 s and ``branch`` 212 s. Before these changes it took 3 minutes 55
 seconds, with ``queues`` longest at 235 s.
 
 ``result_stream`` is bounded at 14 steps instead of 12 and ``tone_results`` at

@@ -71,9 +71,9 @@ Weaknesses
        proof takes one tone and eight live table entries, the queue proof
        stops at 13 steps, and the result stream (14 steps) and result path
        (16 steps) proofs see drops and long backlogs only in their cover runs.
-       In the last CI run, with a layout run sharing the machine, the queue
-       proof took 340 s of its 420 s time-out, so a slower machine could fail
-       it on time alone.
+       In a CI run with a layout run sharing the machine, the queue proof
+       took 340 s of its 420 s time-out (236 s in a run without it), so a
+       slower machine could fail it on time alone.
    * - Arm and queue rules in simulation
      - The queue reference bound into the top-level tests follows the push
        order but not the issue cycles, so it does not check LEVEL, the rate
