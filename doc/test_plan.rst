@@ -203,9 +203,8 @@ Results
 -------
 
 These figures were measured by ``make coverage`` inside a run of ``.ci/run``
-on a clean clone, on eight cores, at commit a186285. The whole ``.ci/run``
-took 36 minutes, of which the coverage step is one part, while a layout run
-shared the machine. All 58 runs passed, with 219 test cases and no failure.
+on a clean clone, on eight cores, at commit 71ea513. The whole ``.ci/run``
+took 27 minutes, of which the coverage step is one part. All 58 runs passed, with 219 test cases and no failure.
 
 .. list-table::
    :header-rows: 1
