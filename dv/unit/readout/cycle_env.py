@@ -7,6 +7,7 @@ from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
     uvm_component,
+    uvm_driver,
     uvm_env,
     uvm_sequence,
     uvm_sequence_item,
@@ -108,6 +109,31 @@ class CycleMonitor(uvm_component):
                 )
             previous = item
             self.ap.write(self.sample(item) if item.observe else self.unsampled(item))
+
+
+class CycleDriver(uvm_driver):
+    """Applies one item per clock cycle, after the rising edge that starts the cycle."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.context = ConfigDB().get(self, "", "CONTEXT")
+
+    async def reset(self, item):
+        raise NotImplementedError
+
+    def apply(self, item):
+        raise NotImplementedError
+
+    async def run_phase(self):
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            if item.kind == "reset":
+                await self.reset(item)
+            else:
+                await RisingEdge(self.dut.i_clk)
+                self.apply(item)
+                self.context.item = item
+            self.seq_item_port.item_done()
 
 
 class CycleEnv(uvm_env):

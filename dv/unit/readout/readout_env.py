@@ -6,13 +6,12 @@ from cocotb.triggers import RisingEdge
 from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
-    uvm_driver,
     uvm_get_port,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleDriver, CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from model import dsp
 from readout_bench import (
     CFG_W,
@@ -162,12 +161,8 @@ class ReadoutSequence(CycleSequence):
         return board
 
 
-class ReadoutDriver(uvm_driver):
-    """Applies one item per clock cycle, after the rising edge that starts the cycle."""
-
-    def build_phase(self):
-        self.dut = ConfigDB().get(self, "", "DUT")
-        self.context = ConfigDB().get(self, "", "CONTEXT")
+class ReadoutDriver(CycleDriver):
+    """Drives the timebase, ADC words, commands and sets of one readout line."""
 
     def idle_inputs(self):
         dut = self.dut
@@ -206,22 +201,13 @@ class ReadoutDriver(uvm_driver):
         dut.i_phase_cmd.value = item.phase
         dut.i_disc_cfg.value = item.cfg
 
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            item = await self.seq_item_port.get_next_item()
-            if item.kind == "reset":
-                await self.reset(item)
-            else:
-                await RisingEdge(dut.i_clk)
-                if item.kind == "idle":
-                    # The sets stay as the last run left them
-                    self.idle_inputs()
-                    dut.i_adc_tvalid.value = item.tvalid
-                else:
-                    self.drive_run(item)
-                self.context.item = item
-            self.seq_item_port.item_done()
+    def apply(self, item):
+        if item.kind == "idle":
+            # The sets stay as the last run left them
+            self.idle_inputs()
+            self.dut.i_adc_tvalid.value = item.tvalid
+        else:
+            self.drive_run(item)
 
 
 class ReadoutMonitor(CycleMonitor):

@@ -4,13 +4,12 @@ from cocotb.triggers import RisingEdge
 from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
-    uvm_driver,
     uvm_get_port,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleDriver, CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from readout_bench import guarded
 from results_bench import (
     BOXCAR_LATENCY,
@@ -91,12 +90,8 @@ class ResultsSequence(CycleSequence):
         return self.board
 
 
-class ResultsDriver(uvm_driver):
+class ResultsDriver(CycleDriver):
     """Drives the closes as the boxcar does and the set as the register file does."""
-
-    def build_phase(self):
-        self.dut = ConfigDB().get(self, "", "DUT")
-        self.context = ConfigDB().get(self, "", "CONTEXT")
 
     async def reset(self, item):
         dut = self.dut
@@ -111,20 +106,12 @@ class ResultsDriver(uvm_driver):
         dut.i_rst_n.value = 1
         await RisingEdge(dut.i_clk)
 
-    async def run_phase(self):
+    def apply(self, item):
         dut = self.dut
-        while True:
-            item = await self.seq_item_port.get_next_item()
-            if item.kind == "reset":
-                await self.reset(item)
-            else:
-                await RisingEdge(dut.i_clk)
-                dut.i_word.value = item.word
-                dut.i_start.value = item.start
-                dut.i_close.value = item.close
-                dut.i_cfg.value = item.cfg
-                self.context.item = item
-            self.seq_item_port.item_done()
+        dut.i_word.value = item.word
+        dut.i_start.value = item.start
+        dut.i_close.value = item.close
+        dut.i_cfg.value = item.cfg
 
 
 class ResultsMonitor(CycleMonitor):

@@ -6,13 +6,12 @@ from cocotb.triggers import RisingEdge
 from pyuvm import (
     ConfigDB,
     uvm_analysis_port,
-    uvm_driver,
     uvm_get_port,
     uvm_subscriber,
     uvm_tlm_analysis_fifo,
 )
 
-from cycle_env import CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
+from cycle_env import CycleDriver, CycleEnv, CycleItem, CycleMonitor, CycleSequence, CycleTest, ResetItem
 from stream_bench import (
     KEEP_W,
     RECORD_W,
@@ -93,12 +92,8 @@ class StreamSequence(CycleSequence):
         return self.board.drops
 
 
-class StreamDriver(uvm_driver):
+class StreamDriver(CycleDriver):
     """Drives the tones' records and the sink's tready."""
-
-    def build_phase(self):
-        self.dut = ConfigDB().get(self, "", "DUT")
-        self.context = ConfigDB().get(self, "", "CONTEXT")
 
     async def reset(self, item):
         dut = self.dut
@@ -110,18 +105,9 @@ class StreamDriver(uvm_driver):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
 
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            item = await self.seq_item_port.get_next_item()
-            if item.kind == "reset":
-                await self.reset(item)
-            else:
-                await RisingEdge(dut.i_clk)
-                dut.i_record.value = item.record
-                dut.i_tready.value = item.tready
-                self.context.item = item
-            self.seq_item_port.item_done()
+    def apply(self, item):
+        self.dut.i_record.value = item.record
+        self.dut.i_tready.value = item.tready
 
 
 class StreamMonitor(CycleMonitor):
