@@ -1,10 +1,7 @@
 """Pulse player agents: items, drivers and monitors of the player's ports."""
 
-import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
 from pyuvm import (
     ConfigDB,
     uvm_agent,
@@ -15,6 +12,8 @@ from pyuvm import (
     uvm_sequencer,
     uvm_transaction,
 )
+
+from bench_clock import EdgeClock
 
 from player_ref import ENV_WAIT, pack_env_word
 
@@ -74,28 +73,14 @@ def read_or_none(handle):
         return None
 
 
-class BenchClock:
-    """Starts i_clk and numbers its rising edges from the simulation time.
-
-    Edge n is the n-th rising edge since the clock started. Plan cycle k is driven
-    right after edge origin + k, so every driver finds its cycle from the time alone,
-    whatever order the drivers wake in after an edge."""
+class BenchClock(EdgeClock):
+    """Edge-numbered clock of the player bench. Plan cycle k is driven right after
+    edge origin + k."""
 
     def __init__(self, dut):
-        self.dut = dut
-        self.period_ps = CLOCK_NS * 1000
-        self.start_ps = None
-        self.origin = None
+        super().__init__(dut, CLOCK_NS)
         # Edge after which the player is out of reset, known one edge ahead
         self.ready_edge = None
-
-    def start(self):
-        self.start_ps = round(get_sim_time(unit="ps"))
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-
-    def edge(self):
-        elapsed = round(get_sim_time(unit="ps")) - self.start_ps - self.period_ps // 2
-        return 0 if elapsed < 0 else elapsed // self.period_ps + 1
 
     def cycle(self):
         """Plan cycle of the latest edge, or None before the plan starts."""

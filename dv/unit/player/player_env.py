@@ -5,8 +5,9 @@ from collections import Counter
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, gather, select
-from pyuvm import ConfigDB, uvm_env, uvm_scoreboard, uvm_sequence, uvm_subscriber, uvm_test
+from pyuvm import ConfigDB, uvm_env, uvm_scoreboard, uvm_sequence, uvm_subscriber
 
+from bench_clock import ClockedTest
 from model import dsp
 from player_bench import (
     ACCESS_LIMIT,
@@ -471,24 +472,6 @@ class PlayerSequence(uvm_sequence):
         return board, reference
 
 
-class PlayerTest(uvm_test):
-    """Builds the environment and runs the class's `sequence` on it."""
-
-    sequence = None
-
-    def build_phase(self):
-        self.dut = cocotb.top
-        self.clock = BenchClock(self.dut)
-        ConfigDB().set(None, "*", "DUT", self.dut)
-        ConfigDB().set(None, "*", "CLOCK", self.clock)
-        self.env = PlayerEnv("env", self)
-        self.env.dut = self.dut
-        self.env.clock = self.clock
-
-    async def run_phase(self):
-        self.raise_objection()
-        self.clock.start()
-        sequence = self.sequence("scenario")
-        sequence.env = self.env
-        await sequence.start()
-        self.drop_objection()
+class PlayerTest(ClockedTest):
+    env_class = PlayerEnv
+    clock_class = BenchClock

@@ -2,10 +2,7 @@
 
 import os
 
-import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
 from pyuvm import (
     ConfigDB,
     uvm_agent,
@@ -16,6 +13,8 @@ from pyuvm import (
     uvm_sequencer,
     uvm_transaction,
 )
+
+from bench_clock import EdgeClock
 
 RESET_CYCLES = 4
 CLOCK_NS = 2
@@ -58,27 +57,13 @@ def decode_window(value):
             [field(value, 16 * offset, 16) for offset in range(8)])
 
 
-class BenchClock:
-    """Starts i_clk and numbers its rising edges from the simulation time.
-
-    Edge n is the n-th rising edge since the clock started. Cycle k of a run is
-    driven right after edge origin + k and sampled before the next edge, so every
-    driver and monitor finds its cycle from the time alone."""
+class BenchClock(EdgeClock):
+    """Edge-numbered clock of the sequencer bench. Cycle k of a run is driven right
+    after edge origin + k and sampled before the next edge."""
 
     def __init__(self, dut):
-        self.dut = dut
-        self.period_ps = CLOCK_NS * 1000
-        self.start_ps = None
-        self.origin = None
+        super().__init__(dut, CLOCK_NS)
         self.length = 0
-
-    def start(self):
-        self.start_ps = round(get_sim_time(unit="ps"))
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-
-    def edge(self):
-        elapsed = round(get_sim_time(unit="ps")) - self.start_ps - self.period_ps // 2
-        return 0 if elapsed < 0 else elapsed // self.period_ps + 1
 
     def cycle(self):
         """Cycle of the run in progress at the latest edge, or None outside every run."""

@@ -4,8 +4,9 @@ from collections import Counter
 
 import cocotb
 from cocotb.triggers import RisingEdge, gather, select
-from pyuvm import ConfigDB, uvm_env, uvm_scoreboard, uvm_sequence, uvm_subscriber, uvm_test
+from pyuvm import uvm_env, uvm_scoreboard, uvm_sequence, uvm_subscriber
 
+from bench_clock import ClockedTest
 from seq_bench import (
     OUTCOME_W,
     RESET_CYCLES,
@@ -274,23 +275,6 @@ class SequencerSequence(uvm_sequence):
             self.dut._log.info("%s: cycle %d", name, cycle)
 
 
-class SequencerTest(uvm_test):
-    """Builds the environment and runs the class's `sequence` on it."""
-
-    sequence = None
-
-    def build_phase(self):
-        self.dut = cocotb.top
-        self.clock = BenchClock(self.dut)
-        ConfigDB().set(None, "*", "DUT", self.dut)
-        ConfigDB().set(None, "*", "CLOCK", self.clock)
-        self.env = SequencerEnv("env", self)
-        self.env.clock = self.clock
-
-    async def run_phase(self):
-        self.raise_objection()
-        self.clock.start()
-        sequence = self.sequence("scenario")
-        sequence.env = self.env
-        await sequence.start()
-        self.drop_objection()
+class SequencerTest(ClockedTest):
+    env_class = SequencerEnv
+    clock_class = BenchClock
