@@ -43,6 +43,36 @@ package etq_dec_pkg;
   localparam int GROWTH_W = 2;
   localparam logic [GROWTH_W-1:0] GROWTH_FULL = 2'd2;
 
+  // Window engine phases
+  typedef enum logic [2:0] {
+    PHASE_IDLE   = 3'd0,
+    PHASE_PARITY = 3'd1,
+    PHASE_FLOOD  = 3'd2,
+    PHASE_GROW   = 3'd3,
+    PHASE_PEEL   = 3'd4,
+    PHASE_FLIP   = 3'd5
+  } engine_phase_e;
+
+  // Register stages from a processing element's change to the phase controller
+  localparam int REDUCE_STAGES = 3;
+
+  // Cycles from a decode start before its peel or overrun can be decided
+  localparam int DECODE_MIN_CYCLES = 8;
+
+  // Direction at the far end of an edge
+  function automatic int opposite_dir(input int dir);
+    int opposite;
+    case (dir)
+      DIR_NW:  opposite = DIR_SE;
+      DIR_NE:  opposite = DIR_SW;
+      DIR_SW:  opposite = DIR_NE;
+      DIR_SE:  opposite = DIR_NW;
+      DIR_UP:  opposite = DIR_DOWN;
+      default: opposite = DIR_UP;
+    endcase
+    return opposite;
+  endfunction
+
   // Output record
   localparam int OUT_W = 128;
   typedef enum logic [1:0] {
