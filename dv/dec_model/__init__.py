@@ -1,0 +1,8 @@
+"""Decoder transaction model."""
+
+from . import regmap
+from .engine import Commit, EngineModel
+from .geometry import BOUNDARY, DIRS, NONE, TYPE_X, TYPE_Z, Geometry
+from .noise import NoiseSession, make_noise_session
+from .records import CommitRecord, EndRecord, pack_slot, unpack_record
+from .window import WindowResult, decode_window

@@ -1,0 +1,108 @@
+"""Decoder register map and encodings."""
+
+BLOCK_ID = 0x45545144
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+SEQ_MOD = 1 << 16
+ROUND_MASK = (1 << 24) - 1
+SESSION_MOD = 1 << 8
+COUNT_MAX = (1 << 32) - 1
+ROUND_SLOTS = 4
+OUT_DEPTH = 8
+MIN_DECODE_CYCLES = 8
+
+# Registers
+REG_ID = 0x000
+REG_BUILD = 0x004
+REG_CTRL = 0x008
+REG_STATUS = 0x00C
+REG_ERROR = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_CONFIG = 0x018
+REG_N_ROUNDS = 0x01C
+REG_ROUND_TIMEOUT = 0x020
+REG_DECODE_LIMIT = 0x024
+REG_ROUNDS = 0x028
+REG_SESSION = 0x02C
+REG_COUNT_BASE = 0x040
+REG_FRAME_X_BASE = 0x080
+REG_FRAME_Z_BASE = 0x090
+REG_MAP_BASE = 0x1000
+FRAME_WORDS = 2
+
+
+def count_addr(index):
+    return REG_COUNT_BASE + 4 * index
+
+
+def frame_addr(t, word):
+    return (REG_FRAME_X_BASE, REG_FRAME_Z_BASE)[t] + 4 * word
+
+
+def map_addr(q):
+    return REG_MAP_BASE + 4 * q
+
+
+# CTRL and STATUS bits
+CTRL_START = 0x1
+CTRL_STOP = 0x2
+STATUS_RUNNING = 0
+STATUS_STOPPING = 1
+STATUS_X_BUSY = 2
+STATUS_Z_BUSY = 3
+STATUS_OUTCOME_VALID = 4
+STATUS_OUTCOME = 5
+
+# Writable fields
+CONFIG_MASK = 0x1
+N_ROUNDS_MASK = ROUND_MASK
+ROUND_TIMEOUT_MASK = ROUND_MASK
+DECODE_LIMIT_MASK = 0xFFFF
+IRQ_ENABLE_MASK = 0xFF
+MAP_MASK = 0x807F_FFFF
+
+# Sticky errors
+ERR_STALE = 0
+ERR_EARLY = 1
+ERR_DUPLICATE = 2
+ERR_TIMEOUT = 3
+ERR_BACKLOG = 4
+ERR_OVERRUN = 5
+ERR_DROP = 6
+ERR_END = 7
+
+# Counters
+COUNT_STALE = 0
+COUNT_EARLY = 1
+COUNT_DUPLICATE = 2
+COUNT_MISSING = 3
+COUNT_OVERRUN = 4
+COUNT_DROP = 5
+COUNT_DECODES = 6
+COUNTERS = 7
+COUNTER_NAMES = ("STALE", "EARLY", "DUPLICATE", "MISSING", "OVERRUN", "DROP", "DECODES")
+
+# Session flags of the end record
+FLAG_STALE = 0
+FLAG_EARLY = 1
+FLAG_DUPLICATE = 2
+FLAG_MISSING = 3
+FLAG_TIMEOUT = 4
+FLAG_BACKLOG = 5
+FLAG_OVERRUN = 6
+FLAG_STOPPED = 7
+FLAG_DROP = 8
+FLAG_NAMES = ("STALE", "EARLY", "DUPLICATE", "MISSING", "TIMEOUT", "BACKLOG", "OVERRUN",
+              "STOPPED", "DROP")
+
+# Record kinds
+KIND_COMMIT = 1
+KIND_END = 2
+
+
+def map_entry(seq, source, slot, mapped=True):
+    return (seq & 0xFFFF) | ((slot & 0xF) << 16) | ((source & 0x7) << 20) | (int(mapped) << 31)
+
+
+def build_word(d, n_src, n_slots):
+    return d | (n_src << 8) | (n_slots << 16) | (VERSION_MINOR << 24) | (VERSION_MAJOR << 28)
