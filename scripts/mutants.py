@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Mutant table of deliberate RTL test bugs."""
+"""Mutant table of deliberate RTL test bugs"""
 
 import argparse
 import concurrent.futures
@@ -8,6 +8,7 @@ import hashlib
 import io
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -15,858 +16,428 @@ import sys
 import time
 import tomllib
 import xml.etree.ElementTree as ET
-from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-RTL = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants" / "table.rst"
 BUILD = ROOT / "build" / "mut"
-
 SEED = "20261220"
-PER_CLASS = 15
-CLASSES = ("control", "datapath")
 MAX_WAIVERS = 2
-EXCLUDED_FILES = {"etq_pkg.sv", "etq_sine_pkg.sv", "etq_top.sv"}
-COPY_IGNORE = {"build", ".git", "__pycache__"}
-
-CONTROL = "control"
-DATAPATH = "datapath"
-TOP_TEST = "top_random_small"
-REGS_TEST = "top_control_regs_small"
-SEQ_TEST = "sequencer_small"
-
-
-@dataclass
-class Unit:
-    """One RTL file: its unit name, where its checker logic starts, and its sections.
-
-    Every section begins at a comment (None for the top of the file) and gives the class
-    and test of the lines below it."""
-
-    name: str
-    checks: str | None
-    sections: list
-
-
-UNITS = {
-    "etq_timebase.sv": Unit("timebase", None, [(None, CONTROL, SEQ_TEST)]),
-    "etq_sequencer.sv": Unit("sequencer", None, [(None, CONTROL, SEQ_TEST)]),
-    "etq_seq_queue.sv": Unit("queue", "// Check the queue and buffer bounds", [(None, CONTROL, SEQ_TEST)]),
-    "etq_branch.sv": Unit("branch", "// Results arrive a fixed time after their close word", [(None, CONTROL, "branch_small")]),
-    "etq_regs.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
-    "etq_regs_axi.sv": Unit("registers", "// Handshake rules", [(None, CONTROL, REGS_TEST)]),
-    "etq_regs_counters.sv": Unit("registers", None, [(None, CONTROL, REGS_TEST)]),
-    "etq_regs_env.sv": Unit("registers", "// Checks", [(None, CONTROL, REGS_TEST)]),
-    "etq_result_stream.sv": Unit("result stream", "// Stream rules", [(None, CONTROL, "readout_stream_small")]),
-    "etq_boxcar.sv": Unit("boxcar", "// Terms of the checks", [
-        (None, CONTROL, "boxcar_random"),
-        ("// Carry the decision to the products", DATAPATH, "boxcar_random"),
-    ]),
-    "etq_close_buffer.sv": Unit("close buffer", None, [(None, CONTROL, "readout_results")]),
-    "etq_tone_results.sv": Unit("result paths", None, [(None, CONTROL, "readout_results")]),
-    "etq_pulse_player.sv": Unit("player", "// Checks", [
-        (None, CONTROL, "player_random"),
-        ("// Hold an early word 0 while its bank serves the running pulse", DATAPATH, "player_random"),
-        ("// Carrier, cycles T - 5 to T - 1", DATAPATH, "player_carrier"),
-    ]),
-    "etq_nco.sv": Unit("nco", "// Commands arrive exactly CMD_LEAD words ahead, one per word and kind",
-                       [(None, DATAPATH, "nco_readout_advance")]),
-    "etq_mixer.sv": Unit("mixer", None, [(None, DATAPATH, "readout_signals")]),
-    "etq_discriminator.sv": Unit("discriminator", None, [(None, DATAPATH, "readout_discriminator")]),
-    "etq_readout_line.sv": Unit("readout line", None, [(None, DATAPATH, "readout_windows")]),
-    "etq_ram_1rw.sv": Unit("ram", None, [(None, DATAPATH, "player_random")]),
-    "etq_ram_1r1w.sv": Unit("ram", None, [(None, DATAPATH, SEQ_TEST)]),
-}
-
-# Fault operators, in the order they are tried on a drawn line
-OPERATORS = (
-    "eq",
-    "relational",
-    "plus-minus",
-    "and-or",
-    "logical",
-    "invert",
-    "constant",
-    "one-to-zero",
-    "select",
-)
-
 COLUMNS = ("ID", "Class", "Unit", "File", "Line", "Comment above", "Old text", "New text", "Operator",
            "Test", "Result", "Waiver")
-CODE_COLUMNS = ("Old text", "New text")
+CODE = ("Old text", "New text")
+
+# Unit of each RTL file, the comment that starts its assertion logic, and the class and
+# test of its lines. Further sections start at their comment and set another class and
+# test. A file mapped to None holds no drawable logic.
+SEQ, REGS, PLAYER = "sequencer_small", "top_control_regs_small", "player_random"
+UNITS = {
+    "etq_top.sv": None,
+    "etq_dec_top.sv": None,
+    "etq_timebase.sv": ("timebase", None, "control", SEQ),
+    "etq_sequencer.sv": ("sequencer", None, "control", SEQ),
+    "etq_seq_queue.sv": ("queue", "// Check the queue and buffer bounds", "control", SEQ),
+    "etq_seq_dispatch.sv": ("queue", "// Check the pending list and the command buses", "control", SEQ),
+    "etq_branch.sv": ("branch", "// Results arrive a fixed time after their close word", "control", "branch_small"),
+    "etq_regs.sv": ("registers", None, "control", REGS),
+    "etq_regs_axi.sv": ("registers", "// Handshake rules", "control", REGS),
+    "etq_regs_counters.sv": ("registers", None, "control", REGS),
+    "etq_regs_env.sv": ("registers", "// Checks", "control", REGS),
+    "etq_result_stream.sv": ("result stream", "// Stream rules", "control", "readout_stream_small"),
+    "etq_boxcar.sv": ("boxcar", "// Terms of the checks", "control", "boxcar_random",
+                      ("// Carry the decision to the products", "datapath", "boxcar_random")),
+    "etq_close_buffer.sv": ("close buffer", None, "control", "readout_results"),
+    "etq_tone_results.sv": ("result paths", None, "control", "readout_results"),
+    "etq_pulse_player.sv": ("player", "// Checks", "control", PLAYER,
+                            ("// Hold an early word 0 while its bank serves the running pulse", "datapath", PLAYER),
+                            ("// Carrier, cycles T - 5 to T - 1", "datapath", "player_carrier")),
+    "etq_nco.sv": ("nco", "// Commands arrive exactly CMD_LEAD words ahead, one per word and kind", "datapath",
+                   "nco_readout_advance"),
+    "etq_mixer.sv": ("mixer", None, "datapath", "readout_signals"),
+    "etq_discriminator.sv": ("discriminator", None, "datapath", "readout_discriminator"),
+    "etq_readout_line.sv": ("readout line", None, "datapath", "readout_windows"),
+    "etq_ram_1rw.sv": ("ram", None, "datapath", PLAYER),
+    "etq_ram_1r1w.sv": ("ram", None, "datapath", SEQ),
+}
 
 
 def fail(message):
     sys.exit(f"mutants: {message}")
 
 
-# Line scanning
+def normalize(text):
+    return " ".join(text.split())
 
 
-@dataclass
-class Candidate:
-    file: str
-    line: int
-    text: str
-    unit: str
-    klass: str
-    test: str
-    spans: list = field(default_factory=list)
-    condition: tuple | None = None
-    step: str = ""
-
-    @property
-    def key(self):
-        return f"{self.file}:{self.line}"
+def depth_of(text):
+    return sum(char in "([{" for char in text) - sum(char in ")]}" for char in text)
 
 
-def strip_comment(line):
-    return line.split("//", 1)[0].rstrip()
-
-
-def depth_changes(text):
-    depth = 0
-    for char in text:
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-    return depth
-
-
-def matching_paren(text, start):
-    """Index of the parenthesis closing the one at start, or None past the line end."""
+def closing_paren(text, start):
     depth = 0
     for index in range(start, len(text)):
-        if text[index] == "(":
-            depth += 1
-        elif text[index] == ")":
-            depth -= 1
-            if depth == 0:
-                return index
+        depth += (text[index] == "(") - (text[index] == ")")
+        if text[index] == ")" and depth == 0:
+            return index
     return None
 
 
-def assignment_at(text, start):
-    """Index and length of the first assignment operator at nesting depth 0, or None."""
-    depth = 0
-    index = start
-    while index < len(text):
-        char = text[index]
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-        elif depth == 0 and char == "=":
-            before = text[index - 1] if index > 0 else ""
-            after = text[index + 1] if index + 1 < len(text) else ""
-            if after == "=" or before in "=!>":
-                index += 2 if after == "=" else 1
-                continue
-            if before == "<":
-                if index >= 2 and text[index - 2] == "<":
-                    index += 1
-                    continue
-                return index - 1, 2
-            return index, 1
-        index += 1
-    return None
+def step_of(lines, index):
+    """The comment heading the step that holds a line, tool pragmas aside"""
+    for text in (line.strip() for line in reversed(lines[:index])):
+        if text.startswith("//") and not re.match(r"//\s*(verilator|verilog_format)\b", text):
+            return normalize(text[2:])
+    return ""
 
 
-DECLARATION = re.compile(
-    r"^\s*(?:[A-Za-z_]\w*(?:::\w+)?)(?:\s+signed)?(?:\s*\[[^\]]*\])*\s+[A-Za-z_]\w*"
-    r"(?:\s*\[[^\]]*\])*\s*;\s*$")
-CASE_LABEL = re.compile(r"^(\s*(?:default|\d+'[sS]?[dDhHbB][0-9a-fA-F_]+|\d+|[A-Za-z_]\w*"
-                        r"(?:\[[^\]]*\])?)\s*:)(?!:)")
-INSTANCE = re.compile(r"^\s*[A-Za-z_]\w*\s+(?:#\s*\(|[A-Za-z_]\w*\s*\()\s*$")
-NAMED_BLOCK = re.compile(r"\bbegin\s*:\s*\w+")
+# Candidate lines
+
+DECLARATION = re.compile(r"^\s*(?:[A-Za-z_]\w*(?:::\w+)?)(?:\s+signed)?(?:\s*\[[^\]]*\])*\s+[A-Za-z_]\w*"
+                         r"(?:\s*\[[^\]]*\])*\s*;\s*$")
+ASSERTION = re.compile(r"^(\w+\s*:\s*)?(assert|assume|cover)\s+property\b")
+IF = re.compile(r"(end\s+)?(else\s+)?if\s*\(")
+CASE = re.compile(r"(end\s+)?(unique\s+|priority\s+)?case\s*\(")
 SKIP_WORDS = ("localparam", "parameter", "typedef", "import", "function", "task", "genvar")
 
 
-def scan_file(path, unit):
-    """Candidate lines of one file: lines that hold logic, with their mutable spans."""
+def right_side(code, start):
+    """Span of what the first assignment at nesting depth 0 after start assigns"""
+    depth = 0
+    for index in range(start, len(code)):
+        depth += (code[index] in "([{") - (code[index] in ")]}")
+        if depth or code[index] != "=":
+            continue
+        before, after = code[index - 1:index], code[index + 1:index + 2]
+        if after == "=" or before in "=!>" or code[index - 2:index] == "<<":
+            continue
+        return [(index + 1, len(code))]
+    return []
+
+
+def scan_file(path):
+    """Lines that hold logic, each with the spans an operator may change"""
+    unit, checks, klass, test, *sections = UNITS[path.name]
     lines = path.read_text().splitlines()
-    markers = [m for m, _, _ in unit.sections if m] + ([unit.checks] if unit.checks else [])
-    for marker in markers:
-        count = sum(1 for line in lines if line.strip() == marker)
-        if count != 1:
-            fail(f"{path.name}: section comment '{marker}' found {count} times, expected once")
-
-    candidates = []
-    klass, test = unit.sections[0][1], unit.sections[0][2]
-    section_by_marker = {m: (c, t) for m, c, t in unit.sections if m}
-    in_header = False
-    in_instance = False
-    skip_statement = False
-    skip_depth = 0
-    in_assert = False
-    assert_depth = 0
-    ifdef_stack = []
-    in_checks = False
-    open_kind = None
-    open_depth = 0
-
+    for marker in [m for m, _, _ in sections] + ([checks] if checks else []):
+        if sum(line.strip() == marker for line in lines) != 1:
+            fail(f"{path.name}: section comment '{marker}' is not found exactly once")
+    section = {marker: (klass, test) for marker, klass, test in sections}
+    ifdefs, in_checks, skip, depth, open_kind = [], False, None, 0, None
+    found = []
     for number, raw in enumerate(lines, start=1):
         stripped = raw.strip()
-        if stripped in section_by_marker:
-            klass, test = section_by_marker[stripped]
-        if unit.checks and stripped == unit.checks:
-            in_checks = True
+        klass, test = section.get(stripped, (klass, test))
+        in_checks = in_checks or (checks is not None and stripped == checks)
 
-        # Conditional compilation: no simulation defines a macro
-        if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
-            ifdef_stack.append(stripped.startswith("`ifdef"))
+        # Leave out code under `ifdef, since no simulation defines a macro
+        if stripped.startswith(("`ifdef", "`ifndef")):
+            ifdefs.append(stripped.startswith("`ifdef"))
+        elif stripped.startswith("`else"):
+            ifdefs[-1] = not ifdefs[-1]
+        elif stripped.startswith("`endif"):
+            ifdefs.pop()
+        if stripped.startswith("`") or any(ifdefs):
             continue
-        if stripped.startswith("`else"):
-            ifdef_stack[-1] = not ifdef_stack[-1]
-            continue
-        if stripped.startswith("`endif"):
-            ifdef_stack.pop()
-            continue
-        if any(ifdef_stack):
-            continue
-
-        code = strip_comment(raw)
+        code = raw.split("//", 1)[0].rstrip()
         body = code.strip()
         if not body:
             continue
         if body.startswith("endmodule"):
             in_checks = False
-            continue
-        if in_checks:
-            continue
-
-        # Module header and instances, up to their closing parenthesis
-        if body.startswith("module "):
-            in_header = True
-        if in_header:
-            if body == ");":
-                in_header = False
-            continue
-        if INSTANCE.match(code) and not body.startswith(("if", "else", "for", "case")):
-            in_instance = True
-        if in_instance:
-            if body == ");":
-                in_instance = False
+        if in_checks or body.startswith("endmodule"):
             continue
 
-        # Assertions, labelled or not, up to their semicolon
-        if re.match(r"^(\w+\s*:\s*)?(assert|assume|cover)\s+property\b", body) or in_assert:
-            if not in_assert:
-                in_assert = True
-                assert_depth = 0
-            assert_depth += depth_changes(body)
-            if assert_depth <= 0 and body.endswith(";"):
-                in_assert = False
+        # Skip headers, instances, assertions and declarations to their end
+        if skip is None:
+            if body.startswith("module "):
+                skip = "list"
+            elif ASSERTION.match(body) or body.split()[0] in SKIP_WORDS:
+                skip, depth = "statement", 0
+        if skip == "list":
+            skip = None if body == ");" else skip
             continue
-
-        # Declarations that may span lines
-        if skip_statement or body.split()[0] in SKIP_WORDS:
-            if not skip_statement:
-                skip_statement = True
-                skip_depth = 0
-            skip_depth += depth_changes(body)
-            if skip_depth <= 0 and (body.endswith(";") or body.endswith(");")):
-                skip_statement = False
+        if skip == "statement":
+            depth += depth_of(body)
+            skip = None if depth <= 0 and body.endswith(";") else skip
             continue
-
-        if "$error" in body or "$fatal" in body or "$display" in body or NAMED_BLOCK.search(body):
+        if "$error" in body or "$fatal" in body or "$display" in body or re.search(r"\bbegin\s*:\s*\w+", body):
             open_kind = None
             continue
 
-        spans = []
-        condition = None
-        if open_kind:
-            # Continuation of an unfinished statement or condition
-            if open_kind == "cond":
-                depth = open_depth
-                close = None
-                for index, char in enumerate(code):
-                    if char == "(":
-                        depth += 1
-                    elif char == ")":
-                        depth -= 1
-                        if depth == 0:
-                            close = index
-                            break
-                if close is None:
-                    spans.append((len(code) - len(code.lstrip()), len(code)))
-                    open_depth = depth
-                else:
-                    spans.append((len(code) - len(code.lstrip()), close))
-                    open_kind = None
-                    rest = code[close + 1:]
-                    spans += statement_spans(code, close + 1)
-                    if rest.strip() and not rest.strip().endswith((";", "begin")):
-                        open_kind = "expr"
+        # Find the spans of a new statement or of the rest of an open one
+        indent = len(code) - len(code.lstrip())
+        spans, condition, fresh = [], None, open_kind is None and IF.match(body)
+        if fresh:
+            open_kind, depth, indent = "cond", 1, code.index("(", indent) + 1
+        if open_kind == "cond":
+            close = closing_paren("(" * depth + code[indent:], 0)
+            if close is None:
+                spans.append((indent, len(code)))
+                depth += depth_of(code[indent:])
             else:
-                spans.append((len(code) - len(code.lstrip()), len(code)))
-                open_depth += depth_changes(body)
-                if open_depth <= 0 and body.endswith(";"):
-                    open_kind = None
-        else:
-            start = len(code) - len(code.lstrip())
-            rest = code[start:]
-            match = re.match(r"end\s+", rest)
-            if match:
-                start += match.end()
-                rest = code[start:]
-            if rest.startswith("for ") or rest.startswith("for("):
-                close = matching_paren(code, code.index("(", start))
-                if close is None:
-                    continue
-                spans += statement_spans(code, close + 1)
-            elif re.match(r"(else\s+)?if\s*\(", rest):
-                paren = code.index("(", start)
-                close = matching_paren(code, paren)
-                if close is None:
-                    spans.append((paren + 1, len(code)))
-                    open_kind = "cond"
-                    open_depth = depth_changes(code[paren:])
-                else:
-                    spans.append((paren + 1, close))
-                    condition = (paren + 1, close)
-                    tail = code[close + 1:].strip()
-                    spans += statement_spans(code, close + 1)
-                    if tail and not tail.endswith((";", "begin")):
-                        open_kind = "expr"
-                        open_depth = depth_changes(code[close + 1:])
-            elif re.match(r"else\b", rest):
-                spans += statement_spans(code, start + 4)
-            elif re.match(r"(unique\s+|priority\s+)?case\s*\(", rest):
-                paren = code.index("(", start)
-                close = matching_paren(code, paren)
-                if close is not None:
-                    spans.append((paren + 1, close))
-            elif DECLARATION.match(code):
-                continue
-            else:
-                label = CASE_LABEL.match(code)
-                offset = label.end() if label and "?" not in code[:label.end()] else start
-                offset += len(code[offset:]) - len(code[offset:].lstrip())
-                if code.startswith("assign ", offset):
-                    offset += len("assign ")
-                if code.startswith("return ", offset):
-                    spans.append((offset + len("return "), len(code)))
-                else:
-                    spans += statement_spans(code, offset)
-                if spans and not body.endswith(";"):
-                    open_kind = "expr"
-                    open_depth = depth_changes(body)
+                close += indent - depth
+                spans += [(indent, close)] + right_side(code, close + 1)
+                condition = (indent, close) if fresh else None
+                tail = code[close + 1:].strip()
+                open_kind = "expr" if tail and not tail.endswith((";", "begin")) else None
+                depth = depth_of(code[close + 1:])
+        elif open_kind == "expr":
+            spans.append((indent, len(code)))
+            depth += depth_of(body)
+            open_kind = None if depth <= 0 and body.endswith(";") else open_kind
+        elif CASE.match(body):
+            close = closing_paren(code, code.index("("))
+            spans += [(code.index("(") + 1, close)] if close else []
+        elif not DECLARATION.match(code):
+            returned = re.search(r"\breturn ", code)
+            spans += [(returned.end(), len(code))] if returned else right_side(code, indent)
+            if spans and not body.endswith(";"):
+                open_kind, depth = "expr", depth_of(body)
         spans = [(a, b) for a, b in spans if code[a:b].strip()]
-        if not spans:
-            continue
-        if lvalue_is_sink(code):
-            continue
-        candidates.append(Candidate(path.name, number, code, unit.name, klass, test, spans, condition,
-                                    step_of(lines, number - 1)))
-    if ifdef_stack:
+        if spans and not re.match(r"^\s*(assign\s+)?unused\w*\s*=", code):
+            found.append({"key": f"{path.name}:{number}", "file": f"rtl/{path.name}", "line": number,
+                          "code": code, "unit": unit, "class": klass, "test": test, "spans": spans,
+                          "condition": condition, "step": step_of(lines, number - 1)})
+    if ifdefs:
         fail(f"{path.name}: unbalanced conditional compilation")
-    return candidates
+    return found
 
 
-def statement_spans(code, start):
-    """The right-hand side of an assignment statement found from start, or nothing."""
-    found = assignment_at(code, start)
-    if not found:
-        return []
-    index, length = found
-    end = len(code)
-    return [(index + length, end)]
+# Fault operators, tried in this order on a drawn line
+
+def swap(pattern, table):
+    """An operator that replaces the first allowed match of a pattern"""
+    def operator(code, allowed, cand):
+        for match in re.finditer(pattern, code):
+            if match.start() and all(allowed[match.start():match.end()]):
+                return code[:match.start()] + table[match.group()] + code[match.end():]
+        return None
+    return operator
 
 
-def lvalue_is_sink(code):
-    """Lint sinks, assignments to signals that nothing reads, hold no function."""
-    return re.match(r"^\s*(assign\s+)?unused\w*\s*=", code) is not None
-
-
-def collect():
-    files = sorted(p for p in RTL.glob("etq_*.sv") if p.name not in EXCLUDED_FILES)
-    candidates = []
-    for path in files:
-        unit = UNITS.get(path.name)
-        if unit is None:
-            fail(f"{path.name} has no unit entry in {Path(__file__).name}")
-        candidates += scan_file(path, unit)
-    return candidates
-
-
-# Fault operators
-
-
-def bracket_mask(code, spans):
-    """Characters an operator may change: inside a span, outside any [...] select."""
-    allowed = [False] * len(code)
-    for a, b in spans:
-        depth = 0
-        for index in range(len(code)):
-            char = code[index]
-            if char == "[":
+def invert(code, allowed, cand):
+    places = [cand["condition"]] if cand["condition"] else []
+    question = next((i for i, char in enumerate(code) if char == "?" and allowed[i]), None)
+    if question is not None:
+        span_start = max((a for a, b in cand["spans"] if a <= question < b), default=None)
+        depth, index = 0, question - 1
+        while span_start is not None and index >= span_start:
+            if code[index] in ")]}":
                 depth += 1
-            elif char == "]":
+            elif code[index] in "([{" and depth:
                 depth -= 1
-            elif a <= index < b and depth == 0:
-                allowed[index] = True
-    return allowed
-
-
-def find(code, allowed, pattern, ok=None):
-    for match in re.finditer(pattern, code):
-        if all(allowed[i] for i in range(match.start(), match.end())):
-            if ok is None or ok(match):
-                return match
-    return None
-
-
-def op_eq(code, allowed, cand):
-    match = find(code, allowed, r"(?<![=!])(==|!=)(?!=)")
-    if match:
-        new = "!=" if match.group(1) == "==" else "=="
-        return code[:match.start()] + new + code[match.end():]
-    return None
-
-
-def op_relational(code, allowed, cand):
-    match = find(code, allowed, r"(?<![<>=!|-])(<=|>=|<|>)(?![<>=])")
-    if match:
-        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-        return code[:match.start()] + swap[match.group(1)] + code[match.end():]
-    return None
-
-
-def op_plus_minus(code, allowed, cand):
-    def ok(match):
-        before = code[match.start() - 1] if match.start() else ""
-        after = code[match.end()] if match.end() < len(code) else ""
-        return before not in "+-" and after not in "+-:>=" and not re.search(r"\d[eE]$", code[:match.start()])
-
-    match = find(code, allowed, r"[+-]", ok)
-    if match:
-        new = "-" if match.group() == "+" else "+"
-        return code[:match.start()] + new + code[match.end():]
-    return None
-
-
-def op_and_or(code, allowed, cand):
-    def ok(match):
-        before = code[match.start() - 1] if match.start() else ""
-        after = code[match.end()] if match.end() < len(code) else ""
-        return before not in "&|" and after not in "&|=-"
-
-    match = find(code, allowed, r"[&|]", ok)
-    if match:
-        new = "|" if match.group() == "&" else "&"
-        return code[:match.start()] + new + code[match.end():]
-    return None
-
-
-def op_logical(code, allowed, cand):
-    match = find(code, allowed, r"&&|\|\|")
-    if match:
-        new = "||" if match.group() == "&&" else "&&"
-        return code[:match.start()] + new + code[match.end():]
-    return None
-
-
-def op_invert(code, allowed, cand):
-    places = []
-    if cand.condition:
-        a, b = cand.condition
-        places.append((a, b))
-    for index, char in enumerate(code):
-        if char == "?" and allowed[index]:
-            start = ternary_condition_start(code, index, cand.spans)
-            if start is not None:
-                places.append((start, index))
-            break
+            elif code[index] in "([{," and not depth:
+                break
+            index -= 1
+        if span_start is not None:
+            places.append((index + 1, question))
     if not places:
         return None
     a, b = min(places)
-    inner = code[a:b].strip()
-    lead = code[a:b][: len(code[a:b]) - len(code[a:b].lstrip())]
-    trail = code[a:b][len(code[a:b].rstrip()):]
-    return code[:a] + lead + f"!({inner})" + trail + code[b:]
+    inner = code[a:b]
+    lead, trail = inner[:len(inner) - len(inner.lstrip())], inner[len(inner.rstrip()):]
+    return code[:a] + lead + f"!({inner.strip()})" + trail + code[b:]
 
 
-def ternary_condition_start(code, question, spans):
-    span_start = max((a for a, b in spans if a <= question < b), default=None)
-    if span_start is None:
-        return None
-    depth = 0
-    index = question - 1
-    while index >= span_start:
-        char = code[index]
-        if char in ")]}":
-            depth += 1
-        elif char in "([{":
-            if depth == 0:
-                return index + 1
-            depth -= 1
-        elif char == "," and depth == 0:
-            return index + 1
-        index -= 1
-    return span_start
-
-
-SIZED = r"(\d+)'([sS]?)([dDhHbB])([0-9a-fA-F_]+)"
-
-
-def op_constant(code, allowed, cand):
-    pattern = SIZED + r"|(?<![\w'])(\d+)(?![\w'])"
-    for match in re.finditer(pattern, code):
-        if not all(allowed[i] for i in range(match.start(), match.end())):
+def constant(code, allowed, cand):
+    for match in re.finditer(r"(\d+)'([sS]?)([dDhHbB])([0-9a-fA-F_]+)|(?<![\w'])(\d+)(?![\w'])", code):
+        if not all(allowed[match.start():match.end()]):
             continue
-        if match.group(1):
-            size = int(match.group(1))
-            if size < 2:
-                continue
-            base = {"d": 10, "h": 16, "b": 2}[match.group(3).lower()]
+        if not match.group(1):
+            return code[:match.start()] + str(int(match.group(5)) + 1) + code[match.end():]
+        size, base = int(match.group(1)), {"d": 10, "h": 16, "b": 2}[match.group(3).lower()]
+        if size >= 2:
             value = (int(match.group(4).replace("_", ""), base) + 1) % (1 << size)
             digits = {10: str(value), 16: format(value, "x"), 2: format(value, "b")}[base]
-            new = f"{size}'{match.group(2)}{match.group(3)}{digits}"
-        else:
-            new = str(int(match.group(5)) + 1)
-        return code[:match.start()] + new + code[match.end():]
+            return code[:match.start()] + f"{size}'{match.group(2)}{match.group(3)}{digits}" + code[match.end():]
     return None
 
 
-def op_one_to_zero(code, allowed, cand):
-    match = find(code, allowed, r"1'b1\b")
-    if match:
-        return code[:match.start()] + "1'b0" + code[match.end():]
-    return None
+def less_one(expr, floor):
+    """The expression less one, or None where that empties the select"""
+    if expr.isdigit():
+        return None if floor.isdigit() and int(expr) - 1 < int(floor) else str(int(expr) - 1)
+    match = re.fullmatch(r"(.*\S)\s*-\s*(\d+)", expr)
+    return f"{match.group(1)}-{int(match.group(2)) + 1}" if match else f"{expr}-1"
 
 
-def op_select(code, allowed, cand):
-    inside = [False] * len(code)
-    for a, b in cand.spans:
-        for index in range(a, b):
-            inside[index] = True
+def select(code, allowed, cand):
     for match in re.finditer(r"\[([^\[\]]*)\]", code):
-        if not inside[match.start()]:
-            continue
         content = match.group(1)
-        if "?" in content:
+        if not any(a <= match.start() < b for a, b in cand["spans"]) or "?" in content:
             continue
         indexed = re.match(r"^(.*?)([+-]):(.*)$", content)
         if indexed:
-            base, sign, width = indexed.groups()
-            new_width = decrement(width.strip(), "1")
-            if new_width is None:
-                continue
-            new = f"[{base}{sign}:{new_width}]"
+            width = less_one(indexed.group(3).strip(), "1")
+            new = width and f"[{indexed.group(1)}{indexed.group(2)}:{width}]"
         elif ":" in content:
-            high, low = content.split(":", 1)
-            new_high = decrement(high.strip(), low.strip())
-            if new_high is None:
-                continue
-            new = f"[{new_high}:{low}]"
+            high, low = (part.strip() for part in content.split(":", 1))
+            new = less_one(high, low) and f"[{less_one(high, low)}:{low}]"
         else:
-            continue
-        return code[:match.start()] + new + code[match.end():]
+            new = None
+        if new:
+            return code[:match.start()] + new + code[match.end():]
     return None
 
 
-def decrement(expr, floor):
-    """The expression less one, or None where that empties the select."""
-    if re.fullmatch(r"\d+", expr):
-        value = int(expr) - 1
-        if re.fullmatch(r"\d+", floor) and value < int(floor):
-            return None
-        return str(value)
-    match = re.fullmatch(r"(.*\S)\s*-\s*(\d+)", expr)
-    if match:
-        return f"{match.group(1)}-{int(match.group(2)) + 1}"
-    return f"{expr}-1"
-
-
-APPLY = {
-    "eq": op_eq,
-    "relational": op_relational,
-    "plus-minus": op_plus_minus,
-    "and-or": op_and_or,
-    "logical": op_logical,
-    "invert": op_invert,
-    "constant": op_constant,
-    "one-to-zero": op_one_to_zero,
-    "select": op_select,
+OPERATORS = {
+    "eq": swap(r"(?<![=!])(==|!=)(?!=)", {"==": "!=", "!=": "=="}),
+    "relational": swap(r"(?<![<>=!|-])(<=|>=|<|>)(?![<>=])", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}),
+    "plus-minus": swap(r"(?<![+-])(?<!\d[eE])[+-](?![+\-:>=]|$)", {"+": "-", "-": "+"}),
+    "and-or": swap(r"(?<![&|])[&|](?![&|=-]|$)", {"&": "|", "|": "&"}),
+    "logical": swap(r"&&|\|\|", {"&&": "||", "||": "&&"}),
+    "invert": invert,
+    "constant": constant,
+    "one-to-zero": swap(r"1'b1\b", {"1'b1": "1'b0"}),
+    "select": select,
 }
 
 
 def choose_fault(cand):
-    """The first operator that applies to the line, and the new line."""
-    allowed = bracket_mask(cand.text, cand.spans)
-    for name in OPERATORS:
-        new = APPLY[name](cand.text, allowed, cand)
-        if new is not None and new != cand.text:
+    """The first operator that changes the line, outside any [...] select"""
+    code, depth, allowed = cand["code"], 0, []
+    for index, char in enumerate(code):
+        depth += (char == "[") - (char == "]")
+        allowed.append(char not in "[]" and depth == 0 and any(a <= index < b for a, b in cand["spans"]))
+    for name, operator in OPERATORS.items():
+        new = operator(code, allowed, cand)
+        if new and new != code:
             return name, new
     return None, None
 
 
 # Table
 
-
-HEADER = """\
-Mutant table
-============
-
-These are deliberate test bugs. Every row is a one-line fault that
-``scripts/mutants.py run`` plants in its own copy of the repository under
-``build/mut/<ID>/``, never in ``rtl/``, to show that the named test fails on
-it. The rows were drawn by ``scripts/mutants.py draw``, and
-``dv/mutants/README.rst`` describes the draw and how to run the table.
-
-"""
-
-
-def draw_note(used, total, digest):
-    return (f"The draw used positions 1 to {used} of the shuffled list of {total}\n"
-            f"candidate lines (list digest {digest}).\n")
+NOTE = re.compile(r"positions\s+1\s+to\s+(\d+)\s+of\s+the\s+shuffled\s+list\s+of\s+(\d+)\s+"
+                  r"candidate\s+lines\s+\(list\s+digest\s+(\w+)\)")
 
 
 def read_table():
-    """The draw note, the rows, and any text that follows the table."""
-    if not TABLE.exists():
-        return None, [], ""
+    """The title, the draw notes (last position, list length, digest), the rows and the text after them"""
     text = TABLE.read_text()
-    note = re.search(r"positions\s+1\s+to\s+(\d+)\s+of\s+the\s+shuffled\s+list\s+of\s+(\d+)\s+"
-                     r"candidate\s+lines\s+\(list\s+digest\s+(\w+)\)", text)
+    head, _, body = text.partition(":header:")
+    if "The draw used" not in head:
+        fail("the table lacks its draw note")
+    title = head[:head.index("The draw used")]
+    lines = body.splitlines(keepends=True)[1:]
+    end = next((i for i, line in enumerate(lines) if line.strip() and not line.startswith("   ")), len(lines))
+    data = [line[3:] for line in lines[:end] if line.strip() and not line.strip().startswith(":")]
     rows = []
-    trailer = ""
-    body = text.split(":header:", 1)
-    if len(body) == 2:
-        lines = body[1].splitlines(keepends=True)[1:]
-        data = []
-        for index, line in enumerate(lines):
-            if line.strip() and not line.startswith("   "):
-                trailer = "".join(lines[index:])
-                break
-            if line.strip() and not line.strip().startswith(":"):
-                data.append(line[3:])
-        for values in csv.reader(io.StringIO("".join(data)), skipinitialspace=True):
-            if not values:
-                continue
-            if len(values) != len(COLUMNS):
-                fail(f"table row {values[:1]} has {len(values)} fields, expected {len(COLUMNS)}")
-            row = dict(zip(COLUMNS, values))
-            for name in CODE_COLUMNS:
-                row[name] = row[name][2:-2] if row[name].startswith("``") else row[name]
-            rows.append(row)
-    if rows and not note:
-        fail(f"{TABLE.relative_to(ROOT)} lacks its draw note")
-    found = (int(note.group(1)), int(note.group(2)), note.group(3)) if note else None
-    return found, rows, trailer
+    for values in csv.reader(io.StringIO("".join(data)), skipinitialspace=True):
+        if len(values) != len(COLUMNS):
+            fail(f"table row {values[:1]} has {len(values)} fields, expected {len(COLUMNS)}")
+        rows.append(dict(zip(COLUMNS, values)))
+        for name in CODE:
+            rows[-1][name] = rows[-1][name].removeprefix("``").removesuffix("``")
+    notes = [(int(u), int(t), d) for u, t, d in NOTE.findall(head)]
+    return title, notes, rows, "".join(lines[end:])
 
 
-def write_table(rows, used, total, digest, trailer=""):
+def write_table(title, notes, rows, trailer):
     out = io.StringIO()
     writer = csv.writer(out, quoting=csv.QUOTE_ALL, lineterminator="\n")
     for row in rows:
-        values = [row[name] for name in COLUMNS]
-        for name in CODE_COLUMNS:
-            index = COLUMNS.index(name)
-            values[index] = f"``{values[index]}``"
-        writer.writerow(values)
-    header = ", ".join(f'"{name}"' for name in COLUMNS)
-    body = "\n".join("   " + line for line in out.getvalue().splitlines())
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    text = (HEADER + draw_note(used, total, digest) + "\n.. csv-table::\n"
-            f"   :header: {header}\n\n{body}\n")
-    if trailer:
-        text += "\n" + trailer.lstrip("\n")
-    TABLE.write_text(text)
+        writer.writerow([f"``{row[name]}``" if name in CODE else row[name] for name in COLUMNS])
+    text = title + "\n".join(f"The draw used positions 1 to {used} of the shuffled list of {total}\n"
+                              f"candidate lines (list digest {digest}).\n" for used, total, digest in notes)
+    text += "\n.. csv-table::\n   :header: " + ", ".join(f'"{name}"' for name in COLUMNS) + "\n\n"
+    text += "".join("   " + line + "\n" for line in out.getvalue().splitlines())
+    TABLE.write_text(text + ("\n" + trailer.lstrip("\n") if trailer.strip() else ""))
 
 
-def manifest_names(root):
+def check_tests(root, tests):
     names = []
     for manifest in sorted(root.glob("dv/**/tests*.toml")):
-        with open(manifest, "rb") as handle:
-            names += [entry["name"] for entry in tomllib.load(handle).get("test", [])]
-    return names
-
-
-def check_test_name(name, names):
-    if names.count(name) != 1:
-        fail(f"test '{name}' names {names.count(name)} manifest entries, expected exactly one")
+        names += [entry["name"] for entry in tomllib.loads(manifest.read_text()).get("test", [])]
+    for test in tests:
+        if names.count(test) != 1:
+            fail(f"test '{test}' names {names.count(test)} manifest entries, expected exactly one")
 
 
 # Draw
 
+def command_draw(args):
+    paths = sorted({path for pattern in args.files for path in ROOT.glob(pattern)
+                    if path.suffix == ".sv" and not path.name.endswith("_pkg.sv")})
+    missing = [path.name for path in paths if path.name not in UNITS]
+    if not paths or missing:
+        fail(f"no unit entry for {', '.join(missing)}" if missing else "no RTL file matches")
+    candidates = {c["key"]: c for path in paths if UNITS[path.name] for c in scan_file(path)}
+    keys = sorted(candidates)
+    digest = hashlib.sha256("\n".join(f"{k} {candidates[k]['code'].strip()}" for k in keys).encode())
+    digest = digest.hexdigest()[:12]
+    title, notes, rows, trailer = read_table()
+    print(f"mutants: {len(keys)} candidate lines in {len(paths)} files, list digest {digest}")
 
-def shuffled(keys):
-    """The candidate keys in the order of the fixed shuf draw."""
-    # Draw from a seeded cipher stream. A repeating source such as the output of yes makes
+    # Shuffle from a seeded cipher stream. A repeating source such as the output of yes makes
     # shuf step through the sorted list in strides, which clustered the first draw.
     stream = f"openssl enc -aes-256-ctr -pass pass:{SEED} -nosalt -pbkdf2 </dev/zero 2>/dev/null"
-    proc = subprocess.run(["bash", "-c", f"shuf --random-source=<({stream})"],
-                          input="\n".join(keys) + "\n", capture_output=True, text=True)
-    if proc.returncode != 0:
-        fail(f"shuf failed: {proc.stderr.strip()}")
+    proc = subprocess.run(["bash", "-c", f"shuf --random-source=<({stream})"], input="\n".join(keys) + "\n",
+                          capture_output=True, text=True)
     order = proc.stdout.split()
-    if sorted(order) != sorted(keys):
-        fail("shuf returned a different set of lines")
-    return order
+    if proc.returncode != 0 or sorted(order) != keys:
+        fail(f"shuf failed or changed the list: {proc.stderr.strip()}")
 
-
-def command_draw(args):
-    candidates = collect()
-    by_key = {c.key: c for c in candidates}
-    keys = sorted(by_key)
-    digest = hashlib.sha256("\n".join(f"{k} {by_key[k].text.strip()}" for k in keys).encode()).hexdigest()[:12]
-    note, rows, trailer = read_table()
-    names = manifest_names(ROOT)
-
-    counts = {klass: 0 for klass in CLASSES}
-    for klass in CLASSES:
-        counts[klass] = sum(1 for c in candidates if c.klass == klass)
-    print(f"mutants: {len(candidates)} candidate lines, "
-          + ", ".join(f"{counts[k]} {k}" for k in CLASSES))
-
-    start = 0
-    if note:
-        start = note[0]
-        if note[2] != digest:
-            print(f"mutants: the RTL changed since the last draw (digest {note[2]}, now {digest}); "
-                  f"the draw starts again at the top of the current list")
-            start = 0
-    order = shuffled(keys)
-    if args.list:
-        for position, key in enumerate(order, start=1):
-            cand = by_key[key]
-            name, new = choose_fault(cand)
-            print(f"{position:4d} {cand.klass:8s} {key:30s} {name or '-':12s} {cand.text.strip()}")
-        return 0
-
-    have = {klass: sum(1 for r in rows if r["Class"] == klass) for klass in CLASSES}
-    taken = {(r["File"], r["Old text"]) for r in rows}
-    used_ids = [int(n) for n in re.findall(r"\bm(\d+)\b", TABLE.read_text())] if TABLE.exists() else []
-    next_id = max(used_ids, default=0) + 1
-    position = start
-    added = 0
-    discarded = []
-    while any(have[k] < PER_CLASS for k in CLASSES) and position < len(order):
-        cand = by_key[order[position]]
+    # Walk on from where the last draw of this list stopped, and only add rows
+    position = next((used for used, _, d in notes if d == digest), 0)
+    want = {"control": args.count // 2, "datapath": args.count - args.count // 2}
+    taken = {(row["File"], row["Old text"]) for row in rows}
+    next_id = max((int(n) for n in re.findall(r"\bm(\d+)\b", TABLE.read_text())), default=0) + 1
+    check_tests(ROOT, {c["test"] for c in candidates.values()})
+    while any(want.values()) and position < len(order):
+        cand = candidates[order[position]]
         position += 1
-        if have[cand.klass] >= PER_CLASS:
-            continue
-        if (f"rtl/{cand.file}", cand.text.strip()) in taken:
+        if not want[cand["class"]] or (cand["file"], cand["code"].strip()) in taken:
             continue
         name, new = choose_fault(cand)
         if name is None:
-            discarded.append(cand)
+            print(f"  passed over, no operator applies: {cand['key']} {cand['code'].strip()}")
             continue
-        check_test_name(cand.test, names)
-        row = {
-            "ID": f"m{next_id:02d}",
-            "Class": cand.klass,
-            "Unit": cand.unit,
-            "File": f"rtl/{cand.file}",
-            "Line": str(cand.line),
-            "Comment above": cand.step,
-            "Old text": cand.text.strip(),
-            "New text": new.strip(),
-            "Operator": name,
-            "Test": cand.test,
-            "Result": "not run",
-            "Waiver": "",
-        }
-        rows.append(row)
-        taken.add((row["File"], row["Old text"]))
-        have[cand.klass] += 1
+        rows.append({"ID": f"m{next_id:02d}", "Class": cand["class"], "Unit": cand["unit"], "File": cand["file"],
+                     "Line": str(cand["line"]), "Comment above": cand["step"], "Old text": cand["code"].strip(),
+                     "New text": new.strip(), "Operator": name, "Test": cand["test"], "Result": "not run",
+                     "Waiver": ""})
+        taken.add((cand["file"], cand["code"].strip()))
+        want[cand["class"]] -= 1
         next_id += 1
-        added += 1
-        print(f"  {row['ID']} {cand.klass:8s} {cand.key:30s} {name:12s} {row['Old text']}")
-        print(f"  {'':3s} {'':8s} {'':30s} {'':12s} {row['New text']}")
-    for cand in discarded:
-        print(f"  discarded, no operator applies: {cand.key} {cand.text.strip()}")
-    if any(have[k] < PER_CLASS for k in CLASSES):
-        fail(f"the candidate list ran out with {have}")
-    write_table(rows, position, len(order), digest, trailer)
-    print(f"mutants: {added} rows added, {len(rows)} in {TABLE.relative_to(ROOT)}, "
-          f"positions 1 to {position} used")
+        print(f"  {rows[-1]['ID']} {cand['class']:8s} {cand['key']:30s} {name:12s} {rows[-1]['Old text']}")
+    if any(want.values()):
+        fail(f"the candidate list ran out, still wanting {want}")
+    notes = [note for note in notes if note[2] != digest] + [(position, len(order), digest)]
+    write_table(title, notes, rows, trailer)
+    print(f"mutants: {args.count} rows added, {len(rows)} in the table, positions 1 to {position} used")
     return 0
 
 
 # Run
 
-
 def copy_tree(source, target):
-    if target.exists():
-        shutil.rmtree(target)
-
-    def ignore(directory, names):
-        if Path(directory) == source:
-            return [n for n in names if n in COPY_IGNORE]
-        return [n for n in names if n == "__pycache__"]
-
-    shutil.copytree(source, target, ignore=ignore, symlinks=True)
-
-
-def normalize(text):
-    return " ".join(text.split())
-
-
-def step_of(lines, index):
-    """The comment that heads the step holding a line, without tool pragmas."""
-    for above in range(index - 1, -1, -1):
-        text = lines[above].strip()
-        if text.startswith("//") and not re.match(r"//\s*(verilator|verilog_format)\b", text):
-            return normalize(text[2:])
-    return ""
+    shutil.rmtree(target, ignore_errors=True)
+    shutil.copytree(source, target, symlinks=True, ignore=lambda folder, names: [
+        n for n in names if n == "__pycache__" or (Path(folder) == source and n in ("build", ".git"))])
 
 
 def locate(lines, row):
-    """Index of the row's line in the file as it is now, or None when it is gone.
-
-    The line is matched by its text, spaces aside, and by the comment heading its step, so
-    a line that moved is found and a repeated line such as a reset condition is never taken
-    from another step. The recorded number settles a tie."""
+    """Index of the row's line, matched by its text and the comment above it, or None"""
     old = normalize(row["Old text"])
     matches = [i for i, line in enumerate(lines) if normalize(line) == old]
     if row["Comment above"]:
         in_step = [i for i in matches if step_of(lines, i) == row["Comment above"]]
-        if len(in_step) == 1:
-            return in_step[0]
-        if len(in_step) > 1:
-            return int(row["Line"]) - 1 if int(row["Line"]) - 1 in in_step else None
+        if len(in_step) == 1 or int(row["Line"]) - 1 in in_step:
+            return in_step[0] if len(in_step) == 1 else int(row["Line"]) - 1
+        if in_step:
+            return None
     return matches[0] if len(matches) == 1 else None
 
 
-def plant(copy, row):
-    path = copy / row["File"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
-        return None
-    line = lines[index]
-    indent = line[: len(line) - len(line.lstrip())]
-    ending = "\n" if line.endswith("\n") else ""
-    lines[index] = indent + row["New text"] + ending
-    path.write_text("".join(lines))
-    return index + 1
-
-
-@dataclass
-class Outcome:
-    name: str
-    verdict: str
-    reason: str
-    seconds: float
-    line: int | None = None
-    cases: int = 0
-
-
 def run_test(copy, test, timeout):
-    """Run one manifest entry in a copy and judge it."""
-    build = copy / "build" / "run"
-    log_path = copy / "run.log"
-    cmd = [sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$", "--jobs", "1",
-           "--build", str(build)]
+    """Run one manifest entry in a copy and judge it: verdict, reason, seconds, cases"""
+    build = copy / "build" / "run" / test
     start = time.time()
-    with open(log_path, "w") as log:
-        proc = subprocess.Popen(cmd, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+    with open(copy / "run.log", "w") as log:
+        proc = subprocess.Popen([sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
+                                 "--jobs", "1", "--build", str(build.parent)],
+                                cwd=copy, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -874,200 +445,127 @@ def run_test(copy, test, timeout):
             proc.wait()
             return "invalid", f"wall-clock time-out after {timeout} s", time.time() - start, 0
     seconds = time.time() - start
-    output = log_path.read_text()
-    sim_log = build / test / "sim.log"
-    results = build / test / "results.xml"
-    started = sim_log.exists() and "Running tests" in sim_log.read_text(errors="replace")
-    if not results.exists():
-        if started:
-            return "invalid", "the simulation stopped without results", seconds, 0
-        return "invalid", "build error", seconds, 0
-    cases = []
-    for case in ET.parse(results).getroot().iter("testcase"):
-        failure = case.find("failure")
-        if failure is None:
-            failure = case.find("error")
-        skipped = case.find("skipped") is not None
-        cases.append((case.get("name"), failure, skipped))
-    if not cases:
-        return "invalid", "no test cases ran", seconds, 0
-    if any(skipped for _, _, skipped in cases):
-        return "invalid", "a test case was skipped", seconds, len(cases)
+    if not (build / "results.xml").exists():
+        started = (build / "sim.log").exists() and "Running tests" in (build / "sim.log").read_text(errors="replace")
+        return "invalid", "the simulation stopped without results" if started else "build error", seconds, 0
+    cases = [(case.get("name"), case.find("failure") if case.find("failure") is not None else case.find("error"),
+              case.find("skipped") is not None) for case in ET.parse(build / "results.xml").getroot().iter("testcase")]
+    if not cases or any(skipped for _, _, skipped in cases):
+        return "invalid", "a test case was skipped" if cases else "no test cases ran", seconds, len(cases)
     failed = [(name, failure) for name, failure, _ in cases if failure is not None]
-    exit_match = re.search(r"simulator exit (\S+)", output)
     if failed:
-        message = " ".join(failure.get("message", "") for _, failure in failed)
-        kind = "cycle watchdog" if "cycle watchdog" in message else "test failed"
-        names = ", ".join(name for name, _ in failed[:3])
-        if len(failed) > 3:
-            names += f" and {len(failed) - 3} more"
+        kind = "cycle watchdog" if any("cycle watchdog" in f.get("message", "") for _, f in failed) else "test failed"
+        names = ", ".join(name for name, _ in failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
         return "killed", f"{kind}: {names}", seconds, len(cases)
+    exit_match = re.search(r"simulator exit (\S+)", (copy / "run.log").read_text())
     if exit_match or code != 0:
         return "killed", f"design assertion, simulator exit {exit_match.group(1) if exit_match else code}", \
             seconds, len(cases)
     return "survived", "", seconds, len(cases)
 
 
-def judge_row(tree, row, test, timeout):
-    copy = BUILD / row["ID"]
+def judge(tree, row, test, timeout):
+    """Plant a row's fault in a fresh copy, or none for a baseline, and run its test"""
+    copy = BUILD / (row["ID"] if row else f"base_{test}")
     copy_tree(tree, copy)
-    line = plant(copy, row)
-    if line is None:
-        return Outcome(row["ID"], "invalid", "line gone", 0.0)
-    verdict, reason, seconds, cases = run_test(copy, test, timeout)
-    return Outcome(row["ID"], verdict, reason, seconds, line, cases)
-
-
-def judge_baseline(tree, test, timeout):
-    copy = BUILD / f"base_{test}"
-    copy_tree(tree, copy)
-    verdict, reason, seconds, cases = run_test(copy, test, timeout)
-    return Outcome(test, verdict, reason, seconds, None, cases)
+    line = None
+    if row:
+        path = copy / row["File"]
+        lines = path.read_text().splitlines(keepends=True)
+        index = locate(lines, row)
+        if index is None:
+            return "invalid", "line gone", 0.0, 0, None
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["New text"] + ("\n" if lines[index].endswith("\n") else "")
+        path.write_text("".join(lines))
+        line = index + 1
+    return (*run_test(copy, test, timeout), line)
 
 
 def command_run(args):
-    note, rows, trailer = read_table()
-    if not rows:
-        fail(f"no rows in {TABLE.relative_to(ROOT)}, run draw first")
-    if args.test and args.record:
-        fail("--test tries another test on the rows and cannot be recorded")
-    rows_to_run = [r for r in rows if not args.only or re.fullmatch(args.only, r["ID"])]
-    if not rows_to_run:
+    title, notes, rows, trailer = read_table()
+    chosen = [row for row in rows if not args.only or re.fullmatch(args.only, row["ID"])]
+    if not chosen:
         fail(f"no row matches '{args.only}'")
-    waived = [r for r in rows if r["Waiver"].strip()]
-    if len(waived) > MAX_WAIVERS:
-        fail(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
-    test_of = {r["ID"]: args.test or r["Test"] for r in rows_to_run}
+    if sum(bool(row["Waiver"].strip()) for row in rows) > MAX_WAIVERS:
+        fail(f"more than {MAX_WAIVERS} rows carry a waiver")
 
     # Copy the working tree once, so every run sees the same sources
-    BUILD.mkdir(parents=True, exist_ok=True)
     tree = BUILD / "tree"
     copy_tree(ROOT, tree)
-    names = manifest_names(tree)
-    for row in rows_to_run:
-        check_test_name(test_of[row["ID"]], names)
+    tests = sorted({row["Test"] for row in chosen})
+    check_tests(tree, tests)
+    for row in chosen:
         if not (tree / row["File"]).exists():
             fail(f"{row['ID']}: {row['File']} does not exist")
-    tests = sorted(set(test_of.values()))
-    print(f"mutants: {len(rows_to_run)} mutants and {len(tests)} unmutated baselines on {args.jobs} jobs,"
-          f" {args.timeout} s wall-clock limit each, sources copied to {tree.relative_to(ROOT)}")
+    print(f"mutants: {len(chosen)} mutants and {len(tests)} unmutated baselines on {args.jobs} jobs, "
+          f"{args.timeout} s wall-clock limit each", flush=True)
 
-    # Start the longest tests first, baselines ahead of their mutants
-    weight = {TOP_TEST: 0}
-    jobs = [("base", t) for t in sorted(tests, key=lambda t: weight.get(t, 1))]
-    jobs += [("row", r) for r in sorted(rows_to_run, key=lambda r: weight.get(test_of[r["ID"]], 1))]
-    outcomes = {}
-    baselines = {}
+    # Start the longest test first, baselines ahead of their mutants
+    jobs = sorted([(None, test) for test in tests], key=lambda job: job[1] != "top_random_small")
+    jobs += sorted([(row, row["Test"]) for row in chosen], key=lambda job: job[1] != "top_random_small")
+    base, outcome, job_seconds = {}, {}, 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for kind, item in jobs:
-            if kind == "base":
-                futures[pool.submit(judge_baseline, tree, item, args.timeout)] = (kind, item)
-            else:
-                futures[pool.submit(judge_row, tree, item, test_of[item["ID"]], args.timeout)] = (kind, item)
+        futures = {pool.submit(judge, tree, row, test, args.timeout): (row, test) for row, test in jobs}
         for future in concurrent.futures.as_completed(futures):
-            kind, item = futures[future]
-            outcome = future.result()
-            if kind == "base":
-                baselines[item] = outcome
-                state = "pass" if outcome.verdict == "survived" else f"FAIL ({outcome.reason})"
-                print(f"  baseline  {item:24s} {state}, {outcome.cases} cases, {outcome.seconds:.0f} s",
-                      flush=True)
-            else:
-                outcomes[item["ID"]] = outcome
-                where = f"{item['File']}:{outcome.line or item['Line']}"
-                reason = f" ({outcome.reason})" if outcome.reason else ""
-                waiver = " waived" if outcome.verdict == "survived" and item["Waiver"].strip() else ""
-                print(f"  {outcome.verdict + waiver:15s} {item['ID']} {item['Class']:8s} {where:34s}"
-                      f" {test_of[item['ID']]:22s} {outcome.seconds:4.0f} s{reason}", flush=True)
+            (row, test), result = futures[future], future.result()
+            job_seconds += result[2]
+            if row is None:
+                base[test] = result
+                state = "pass" if result[0] == "survived" else f"FAIL ({result[1]})"
+                print(f"  baseline  {test:24s} {state}, {result[3]} cases, {result[2]:.0f} s", flush=True)
+                continue
+            outcome[row["ID"]] = list(result)
+            verdict = result[0] + (" waived" if result[0] == "survived" and row["Waiver"].strip() else "")
+            print(f"  {verdict:15s} {row['ID']} {row['Class']:8s} {row['File']}:{result[4] or row['Line']:<5} "
+                  f"{test:22s} {result[2]:4.0f} s{f' ({result[1]})' if result[1] else ''}", flush=True)
 
     # Judge a mutant only against a passing baseline
     status = 0
-    for test, outcome in sorted(baselines.items()):
-        if outcome.verdict != "survived":
-            print(f"mutants: baseline {test} did not pass ({outcome.reason}), "
-                  f"so its mutants cannot be judged")
+    for test, result in sorted(base.items()):
+        if result[0] != "survived":
+            print(f"mutants: baseline {test} did not pass ({result[1]}), so its mutants cannot be judged")
             status = 1
-    for row in rows_to_run:
-        outcome = outcomes[row["ID"]]
-        base = baselines[test_of[row["ID"]]]
-        if base.verdict != "survived":
-            outcome.verdict, outcome.reason = "invalid", "baseline failed"
-        elif outcome.verdict == "killed" and outcome.cases and outcome.cases != base.cases:
-            outcome.reason += f", {outcome.cases} of {base.cases} cases ran"
-
-    killed = sum(1 for o in outcomes.values() if o.verdict == "killed")
-    survived = [r for r in rows_to_run if outcomes[r["ID"]].verdict == "survived"]
-    invalid = [r for r in rows_to_run if outcomes[r["ID"]].verdict == "invalid"]
-    unwaived = [r for r in survived if not r["Waiver"].strip()]
-    print(f"{killed} killed, {len(survived)} survived, {len(invalid)} invalid")
-    if survived:
-        print(f"mutants: {len(survived) - len(unwaived)} of the survivors are waived")
-    for row in unwaived:
-        print(f"mutants: {row['ID']} survived without a waiver: {row['File']}:{row['Line']}"
-              f" '{row['Old text']}' -> '{row['New text']}' under {test_of[row['ID']]}")
-        status = 1
-    for row in invalid:
-        print(f"mutants: {row['ID']} is invalid ({outcomes[row['ID']].reason}); "
-              f"remove the row and draw again")
-        status = 1
-
+    for row in chosen:
+        if base[row["Test"]][0] != "survived":
+            outcome[row["ID"]][:2] = "invalid", "baseline failed"
+    verdicts = [outcome[row["ID"]][0] for row in chosen]
+    print(f"{verdicts.count('killed')} killed, {verdicts.count('survived')} survived, "
+          f"{verdicts.count('invalid')} invalid")
+    for row in chosen:
+        result = outcome[row["ID"]]
+        if result[0] == "survived" and not row["Waiver"].strip():
+            print(f"mutants: {row['ID']} survived without a waiver: {row['File']}:{row['Line']} "
+                  f"'{row['Old text']}' -> '{row['New text']}' under {row['Test']}")
+            status = 1
+        elif result[0] == "invalid":
+            print(f"mutants: {row['ID']} is invalid ({result[1]}), remove the row and draw again")
+            status = 1
+        if args.record:
+            waived = result[0] == "survived" and row["Waiver"].strip()
+            row["Result"] = "survived, waived" if waived else result[0] + (f" ({result[1]})" if result[1] else "")
+            row["Line"] = str(result[4] or row["Line"])
     if args.record:
-        for row in rows_to_run:
-            outcome = outcomes[row["ID"]]
-            result = outcome.verdict
-            if outcome.reason:
-                result += f" ({outcome.reason})"
-            if outcome.verdict == "survived" and row["Waiver"].strip():
-                result = "survived, waived"
-            row["Result"] = result
-            if outcome.line:
-                row["Line"] = str(outcome.line)
-        write_table(rows, note[0], note[1], note[2], trailer)
-        print(f"mutants: results written to {TABLE.relative_to(ROOT)}")
+        write_table(title, notes, rows, trailer)
+        print("mutants: results written to the table")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"job seconds: {job_seconds:.0f} (CPU {usage.ru_utime + usage.ru_stime:.0f})")
     return status
 
 
-def command_check(args):
-    _, rows, _ = read_table()
-    if not rows:
-        fail(f"no rows in {TABLE.relative_to(ROOT)}")
-    gone = 0
-    for row in rows:
-        lines = (ROOT / row["File"]).read_text().splitlines() if (ROOT / row["File"]).exists() else []
-        index = locate(lines, row)
-        if index is None:
-            gone += 1
-            state = "gone"
-        elif index + 1 == int(row["Line"]):
-            state = "in place"
-        else:
-            state = f"moved to line {index + 1}"
-        print(f"  {row['ID']} {row['File']}:{row['Line']:5s} {state}")
-    print(f"mutants: {len(rows) - gone} rows found, {gone} gone")
-    return 1 if gone else 0
-
-
 def main():
-    parser = argparse.ArgumentParser(description=__doc__,
-                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
-    draw = sub.add_parser("draw", help="draw lines and faults into the table")
-    draw.add_argument("--list", action="store_true",
-                      help="print the shuffled candidate list with each line's operator, change nothing")
-    run = sub.add_parser("run", help="run every row on its own copy")
+    draw = sub.add_parser("draw", help="append rows drawn from the named RTL files")
+    draw.add_argument("files", nargs="+", help="RTL files or glob patterns, from the repository top")
+    draw.add_argument("--count", type=int, required=True, help="rows to add, half of them control")
+    run = sub.add_parser("run", help="run each row on its own copy of the tree")
     run.add_argument("--jobs", type=int, default=os.cpu_count())
     run.add_argument("--timeout", type=int, default=480, help="wall-clock limit of one run, in seconds")
     run.add_argument("--only", help="regular expression on row IDs")
-    run.add_argument("--test", help="run the rows under this manifest entry instead, to probe a survivor")
     run.add_argument("--record", action="store_true", help="write the results into the table")
-    sub.add_parser("check", help="find every row's line in the working tree, change nothing")
     args = parser.parse_args()
-    if args.command == "draw":
-        return command_draw(args)
-    if args.command == "check":
-        return command_check(args)
-    return command_run(args)
+    return command_draw(args) if args.command == "draw" else command_run(args)
 
 
 if __name__ == "__main__":
