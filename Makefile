@@ -3,19 +3,27 @@
 include tools/flow.mk
 include tools/synth.mk
 include tools/gatesim.mk
+include tools/pnr.mk
 
 PYTHON ?= python3
-BUILDS := large small
 BUILD_DIR := build
+BUILDS := large small
+JOBS ?= $(shell nproc)
+COVERAGE_JOBS ?= $(JOBS)
+FORMAL_JOBS ?= 2
 
-.PHONY: all lint test elab synth clean $(BUILDS:%=lint-%) $(BUILDS:%=elab-%) $(BUILDS:%=synth-%)
+# Top module of each build, set as TOP_<build> where it is not etq_top
+TOP = $(or $(TOP_$*),etq_top)
+
+.PHONY: all lint test elab synth mutants coverage formal gatesim pnr pnr-report clean
+.PHONY: $(foreach step,lint elab synth,$(BUILDS:%=$(step)-%))
 
 all: lint test elab
 
 lint: $(BUILDS:%=lint-%)
 
 $(BUILDS:%=lint-%): lint-%:
-	@echo "lint: $* build"
+	@echo "lint: $* build, top $(TOP)"
 	cd rtl && $(LINT_VERILATOR) lint/waivers.vlt -f etq_$*.f
 	cd rtl && $(LINT_SLANG) -f etq_$*.f
 
@@ -25,7 +33,7 @@ test:
 elab: $(BUILDS:%=elab-%)
 
 $(BUILDS:%=elab-%): elab-%:
-	@echo "elab: $* build"
+	@echo "elab: $* build, top $(TOP)"
 	@mkdir -p $(BUILD_DIR)/elab
 	cd rtl && $(ELAB_CMD) -f etq_$*.f > ../$(BUILD_DIR)/elab/$*.log 2>&1 || { cat ../$(BUILD_DIR)/elab/$*.log; exit 1; }
 	@tail -n 5 $(BUILD_DIR)/elab/$*.log
@@ -35,42 +43,28 @@ synth: $(BUILDS:%=synth-%)
 $(BUILDS:%=synth-%): synth-%:
 	$(SYNTH_CMD) $* rtl/etq_$*.f $(BUILD_DIR)/synth/$*
 
-clean:
-	rm -rf $(BUILD_DIR)
-
-.PHONY: mutants formal
-
-FORMAL_JOBS ?= 2
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 formal:
 	$(PYTHON) formal/run.py --build $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
-
-mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $$(nproc)
-
-.PHONY: coverage
-
-COVERAGE_RUNS := dv/coverage/runs.txt
-COVERAGE_JOBS ?= $$(nproc)
 
 # Run the listed entries on Verilator, then merge and check, failing if either fails
 coverage:
 	@rm -rf $(BUILD_DIR)/coverage/report
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --sim verilator --build $(BUILD_DIR)/coverage/runs \
-	  --list $(COVERAGE_RUNS) --jobs $(COVERAGE_JOBS) || status=1; \
-	$(PYTHON) scripts/coverage.py --runs $(BUILD_DIR)/coverage/runs --expect $(COVERAGE_RUNS) \
+	  --list dv/coverage/runs.txt --jobs $(COVERAGE_JOBS) || status=1; \
+	$(PYTHON) scripts/coverage.py --runs $(BUILD_DIR)/coverage/runs --expect dv/coverage/runs.txt \
 	  --out $(BUILD_DIR)/coverage/report || status=1; \
 	exit $$status
 
-.PHONY: gatesim
-
+# Synthesize the small build unless its netlist is newer than every source, then run the
+# gate-level tests on it, or those whose names contain GATESIM_RUNS
 GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.f) formal/etq_sim.f \
                   $(addprefix formal/,$(shell sed 's,//.*,,' formal/etq_sim.f)) \
                   syn/etq.sdc syn/platform.mk $(wildcard tools/synth.*)
 
-# Synthesize the small build unless its netlist is newer than every source, then
-# run the gate-level tests on it, or those whose names contain GATESIM_RUNS
 gatesim:
 	@if [ -f $(GATESIM_NETLIST) ] && [ -z "$$(find $(GATESIM_SOURCES) -newer $(GATESIM_NETLIST) | head -n 1)" ]; then \
 	  echo "gatesim: reusing $(GATESIM_NETLIST), which is newer than every source"; \
@@ -81,15 +75,11 @@ gatesim:
 	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --build $(BUILD_DIR)/gate \
 	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%) $(if $(GATESIM_RUNS),--filter $(GATESIM_RUNS))
 
-.PHONY: pnr pnr-report
-
-include tools/pnr.mk
-
+# Lay out and prove every unit, going on past a failed one, then fail if any failed
 PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr_units.txt)
 
 .PHONY: $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=pnr-equiv-%)
 
-# Lay out and prove every unit, going on past a failed one, then fail if any failed
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
@@ -108,3 +98,6 @@ $(PNR_UNITS:%=pnr-equiv-%): pnr-equiv-%:
 
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --equivalence --out $(BUILD_DIR)/pnr/summary.txt
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,270 +1,179 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage of the runs and check it against the targets."""
+"""Coverage check of the RTL"""
 
 import argparse
 import re
+import resource
 import shutil
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_FILE = ROOT / "dv" / "coverage" / "etq_cover.sv"
 TARGET = 90.0
 
 
-
-def cover_labels():
-    """Labels of the cover points that the checker declares."""
-    return set(re.findall(r"^\s*(c_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE))
-
-
-def parse_point(text):
-    """Split one coverage key into its fields."""
-    fields = {}
-    for part in text.split("\x01"):
-        if "\x02" in part:
-            key, _, value = part.partition("\x02")
-            fields[key] = value
-    return fields
-
-
 def read_points(path):
+    """Fields and count of every point of a Verilator coverage file"""
     points = []
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
     for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
-        if not line.startswith("C "):
-            continue
-        match = pattern.match(line)
-        if not match:
-            sys.exit(f"coverage: cannot parse line {number} of {path}")
-        fields = parse_point(match.group(1))
-        fields["count"] = int(match.group(2))
-        points.append(fields)
+        if line.startswith("C "):
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                sys.exit(f"coverage: cannot parse line {number} of {path}")
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+            points.append(dict(fields, count=int(match.group(2))))
     return points
 
 
-def lines_of(point):
-    """Source lines that a line point stands for."""
-    spans = point.get("S")
-    if not spans:
-        return [int(point["l"])]
-    lines = []
-    for span in spans.split(","):
-        first, _, last = span.partition("-")
-        lines += range(int(first), int(last or first) + 1)
-    return lines
+def excluded_lines(path, problems):
+    """Lines of each RTL file that the exclusions name, with the kind they exclude.
 
-
-def load_exclusions(path):
-    """Each exclusion names a file, what it excludes, a source text and a reason."""
-    entries = []
+    A text "ANCHOR ... TARGET" names the first line holding TARGET after the first line
+    holding ANCHOR, and a plain text names every line that holds it."""
+    result, count = defaultdict(set), 0
     for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        if not line or line.startswith("#"):
+        if not raw.strip() or raw.strip().startswith("#"):
             continue
-        parts = [p.strip() for p in line.split(" | ")]
-        if len(parts) != 4 or not all(parts):
-            sys.exit(f"coverage: {path.name} line {number} needs FILE | KIND | TEXT | REASON")
-        if not re.fullmatch(r"line|branch:\w+", parts[1]):
-            sys.exit(f"coverage: {path.name} line {number}: kind must be line or branch:ARM")
-        entries.append((number, *parts))
-    return entries
-
-
-def excluded_lines(entries):
-    """Map each RTL file to the lines its exclusions name.
-
-    A text of the form "ANCHOR ... TARGET" names the first line holding TARGET after the
-    first line holding ANCHOR. A plain text names every line that holds it.
-    """
-    result = defaultdict(set)
-    problems = []
-    for number, name, kind, text, _reason in entries:
-        source = ROOT / name
-        if not source.exists():
+        parts = [part.strip() for part in raw.split(" | ")]
+        if len(parts) != 4 or not all(parts) or not re.fullmatch(r"line|branch:\w+", parts[1]):
+            sys.exit(f"coverage: {path.name} line {number} needs FILE | line or branch:ARM | TEXT | REASON")
+        name, kind, text, _ = parts
+        count += 1
+        if not (ROOT / name).exists():
             problems.append(f"exclusion on line {number}: {name} does not exist")
             continue
-        rows = source.read_text().splitlines()
-        if " ... " in text:
-            anchor, _, target = text.partition(" ... ")
-            starts = [i for i, row in enumerate(rows) if anchor in row]
-            hits = []
-            if starts:
-                after = [i for i in range(starts[0] + 1, len(rows)) if target in rows[i]]
-                hits = [after[0] + 1] if after else []
+        rows = (ROOT / name).read_text().splitlines()
+        anchor, separator, target = text.partition(" ... ")
+        if separator:
+            start = next((i for i, row in enumerate(rows) if anchor in row), len(rows))
+            hits = [next((i + 1 for i in range(start + 1, len(rows)) if target in rows[i]), None)]
+            hits = [hit for hit in hits if hit]
         else:
             hits = [i for i, row in enumerate(rows, 1) if text in row]
         if not hits:
             problems.append(f"exclusion on line {number}: text not found in {name}: {text}")
         result[name].update((line, kind) for line in hits)
-    return result, problems
-
-
-def kind_of(point):
-    page = point.get("page", "")
-    return page.split("/", 1)[0]
+    return result, count
 
 
 def rtl_name(point):
-    name = point.get("f", "")
-    path = Path(name)
-    if not path.is_absolute():
-        path = ROOT / path
-    try:
-        relative = path.resolve().relative_to(ROOT)
-    except ValueError:
-        return None
-    return str(relative) if relative.parts[0] == "rtl" and relative.suffix == ".sv" else None
+    path = Path(point.get("f", ""))
+    path = (path if path.is_absolute() else ROOT / path).resolve()
+    if path.is_relative_to(ROOT) and path.relative_to(ROOT).parts[0] == "rtl" and path.suffix == ".sv":
+        return str(path.relative_to(ROOT))
+    return None
 
 
 def cover_name(point):
-    """Name a cover point by its scope inside the checker and its label."""
-    hier = point.get("h", "")
-    for mangled, plain in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
-        hier = hier.replace(mangled, plain)
-    scope = hier.split(".u_cover.", 1)[1] if ".u_cover." in hier else ""
-    label = point.get("o", "")
-    if scope.endswith(label):
-        return scope
-    return f"{scope}.{label}" if scope else label
+    """A cover point's scope inside the checker and its label"""
+    hier = point.get("h", "").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    scope, label = hier.partition(".u_cover.")[2], point.get("o", "")
+    return scope if scope.endswith(label) else f"{scope}.{label}" if scope else label
 
 
-def report(points, exclusions, out_dir):
-    excluded, problems = excluded_lines(exclusions)
-    line_count = defaultdict(dict)
-    branch_points = defaultdict(dict)
-    covers = {}
+def report(points, exclusions, out):
+    problems = []
+    excluded, count = excluded_lines(exclusions, problems)
+    lines, branches, covers = defaultdict(dict), defaultdict(dict), defaultdict(int)
     for point in points:
-        kind = kind_of(point)
+        kind, name = point.get("page", "").split("/", 1)[0], rtl_name(point)
         if kind == "v_user":
-            name = cover_name(point)
-            covers[name] = covers.get(name, 0) + point["count"]
-            continue
-        name = rtl_name(point)
-        if name is None:
-            continue
-        if kind == "v_line":
-            for line in lines_of(point):
-                line_count[name][line] = max(line_count[name].get(line, 0), point["count"])
-        elif kind == "v_branch":
+            covers[cover_name(point)] += point["count"]
+        elif name and kind == "v_line":
+            spans = point.get("S") or point["l"]
+            for first, _, last in (span.partition("-") for span in spans.split(",")):
+                for line in range(int(first), int(last or first) + 1):
+                    lines[name][line] = max(lines[name].get(line, 0), point["count"])
+        elif name and kind == "v_branch":
             key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
-            branch_points[name][key] = branch_points[name].get(key, 0) + point["count"]
-        else:
+            branches[name][key] = branches[name].get(key, 0) + point["count"]
+        elif name:
             problems.append(f"unexpected coverage kind {kind} in {name}")
 
-    totals = {"lines": [0, 0], "branches": [0, 0]}
-    uncovered = []
-    rows = []
-    for name in sorted(set(line_count) | set(branch_points)):
-        skip = excluded.get(name, set())
-        lines = {k: v for k, v in line_count[name].items() if (k, "line") not in skip}
-        branches = {k: v for k, v in branch_points[name].items()
-                    if (k[0], f"branch:{k[2]}") not in skip}
-        used = {(k, "line") for k in line_count[name]}
-        used |= {(k[0], f"branch:{k[2]}") for k in branch_points[name]}
-        for line, kind in sorted(skip - used):
-            problems.append(f"exclusion {name}:{line} {kind} names no coverage point")
-        line_hit = sum(1 for v in lines.values() if v > 0)
-        branch_hit = sum(1 for v in branches.values() if v > 0)
-        totals["lines"][0] += line_hit
-        totals["lines"][1] += len(lines)
-        totals["branches"][0] += branch_hit
-        totals["branches"][1] += len(branches)
-        rows.append((name, line_hit, len(lines), branch_hit, len(branches)))
-        source = (ROOT / name).read_text().splitlines()
-        for line in sorted(k for k, v in lines.items() if v == 0):
-            uncovered.append(f"{name}:{line}: line: {source[line - 1].strip()}")
-        for (line, column, comment) in sorted(k for k, v in branches.items() if v == 0):
-            uncovered.append(f"{name}:{line}: branch {comment}: {source[line - 1].strip()}")
-
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 0.0
-
-    def cell(hit, total):
-        share = f"{percent(hit, total):5.1f}%" if total else "     -"
-        return f"{hit:5d}/{total:5d} {share}"
-
+    # Count every file's lines and branches, less the exclusions
+    totals, uncovered = [0, 0, 0, 0], []
     print(f"{'file':32s} {'lines':>18s} {'branches':>18s}")
-    for name, lh, lt, bh, bt in rows:
-        print(f"{name:32s} {cell(lh, lt)} {cell(bh, bt)}")
-    line_pct = percent(*totals["lines"])
-    branch_pct = percent(*totals["branches"])
-    print(f"coverage: lines {totals['lines'][0]}/{totals['lines'][1]} ({line_pct:.1f}%), "
-          f"branches {totals['branches'][0]}/{totals['branches'][1]} ({branch_pct:.1f}%), "
-          f"target {TARGET:.0f}%, {len(exclusions)} exclusions")
+    for name in sorted(set(lines) | set(branches)):
+        skip = excluded.get(name, set())
+        used = {(line, "line") for line in lines[name]} | {(k[0], f"branch:{k[2]}") for k in branches[name]}
+        problems += [f"exclusion {name}:{line} {kind} names no coverage point" for line, kind in sorted(skip - used)]
+        kept_lines = {k: v for k, v in lines[name].items() if (k, "line") not in skip}
+        kept_branches = {k: v for k, v in branches[name].items() if (k[0], f"branch:{k[2]}") not in skip}
+        figures = [sum(v > 0 for v in kept_lines.values()), len(kept_lines),
+                   sum(v > 0 for v in kept_branches.values()), len(kept_branches)]
+        totals = [a + b for a, b in zip(totals, figures)]
+        cells = [f"{hit:5d}/{total:5d} {100 * hit / total:5.1f}%" if total else f"{hit:5d}/{total:5d}      -"
+                 for hit, total in (figures[:2], figures[2:])]
+        print(f"{name:32s} {cells[0]} {cells[1]}")
+        source = (ROOT / name).read_text().splitlines()
+        uncovered += [f"{name}:{k}: line: {source[k - 1].strip()}" for k, v in sorted(kept_lines.items()) if not v]
+        uncovered += [f"{name}:{k[0]}: branch {k[2]}: {source[k[0] - 1].strip()}"
+                      for k, v in sorted(kept_branches.items()) if not v]
+    line_pct = 100 * totals[0] / totals[1] if totals[1] else 0.0
+    branch_pct = 100 * totals[2] / totals[3] if totals[3] else 0.0
+    print(f"coverage: lines {totals[0]}/{totals[1]} ({line_pct:.1f}%), branches {totals[2]}/{totals[3]} "
+          f"({branch_pct:.1f}%), target {TARGET:.0f}%, {count} exclusions")
 
-    missed = sorted(name for name, count in covers.items() if count == 0)
-    hit = len(covers) - len(missed)
-    print(f"coverage: cover points {hit}/{len(covers)} hit")
-    for name in missed:
-        print(f"  missed  {name}")
-    labels = {name.rsplit(".", 1)[-1] for name in covers}
-    absent = sorted(cover_labels() - labels)
+    # Cover points
+    missed = sorted(name for name, hits in covers.items() if not hits)
+    print(f"coverage: cover points {len(covers) - len(missed)}/{len(covers)} hit")
+    print("".join(f"  missed  {name}\n" for name in missed), end="")
+    declared = set(re.findall(r"^\s*(c_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE))
+    absent = sorted(declared - {name.rsplit(".", 1)[-1] for name in covers})
     if absent:
         problems.append(f"cover points declared but not measured: {', '.join(absent)}")
 
-    out_dir.mkdir(parents=True, exist_ok=True)
-    (out_dir / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
-    (out_dir / "covers.txt").write_text(
-        "".join(f"{count:8d} {name}\n" for name, count in sorted(covers.items())))
-    print(f"coverage: {len(uncovered)} uncovered lines and branches in {out_dir / 'uncovered.txt'}")
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "uncovered.txt").write_text("".join(line + "\n" for line in uncovered))
+    (out / "covers.txt").write_text("".join(f"{hits:8d} {name}\n" for name, hits in sorted(covers.items())))
+    print(f"coverage: {len(uncovered)} uncovered lines and branches in {out / 'uncovered.txt'}")
 
-    failed = False
-    if not line_count or not covers:
+    if not lines or not covers:
         problems.append("no line or cover point data in the merged coverage")
-    if line_pct < TARGET:
-        problems.append(f"line coverage {line_pct:.1f}% is under {TARGET:.0f}%")
-    if branch_pct < TARGET:
-        problems.append(f"branch coverage {branch_pct:.1f}% is under {TARGET:.0f}%")
+    for kind, percent in (("line", line_pct), ("branch", branch_pct)):
+        if percent < TARGET:
+            problems.append(f"{kind} coverage {percent:.1f}% is under {TARGET:.0f}%")
     if missed:
         problems.append(f"{len(missed)} cover points missed")
-    for line in problems:
-        print(f"coverage: FAIL: {line}")
-        failed = True
-    print("coverage: " + ("FAIL" if failed else "pass"))
-    return 1 if failed else 0
+    print("".join(f"coverage: FAIL: {line}\n" for line in problems), end="")
+    print("coverage: " + ("FAIL" if problems else "pass"))
+    return 1 if problems else 0
 
 
 def main():
     sys.stdout.reconfigure(line_buffering=True)
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runs", required=True, help="folder holding one folder per run")
-    parser.add_argument("--expect", help="file of run names whose coverage must be present")
-    parser.add_argument("--out", required=True, help="folder for the merged data and lists")
-    parser.add_argument("--exclusions", default=str(EXCLUSIONS), help="exclusion file")
+    parser.add_argument("--runs", required=True, type=Path, help="folder holding one folder per run")
+    parser.add_argument("--expect", required=True, type=Path, help="file of the runs whose coverage must be present")
+    parser.add_argument("--out", required=True, type=Path, help="folder for the merged data and lists")
+    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
     args = parser.parse_args()
 
-    runs = Path(args.runs)
-    out = Path(args.out)
-    files = sorted(runs.glob("*/coverage.dat"))
-    if args.expect:
-        names = [line.split("#", 1)[0].strip() for line in Path(args.expect).read_text().splitlines()]
-        names = [n for n in names if n]
-        missing = [n for n in names if not (runs / n / "coverage.dat").exists()]
-        if missing:
-            print(f"coverage: FAIL: runs without coverage data: {', '.join(missing)}")
-            return 1
-        files = [runs / n / "coverage.dat" for n in names]
-    if not files:
-        print(f"coverage: FAIL: no coverage data under {runs}")
-        return 1
+    # Merge the runs, every one of which must have left its data
+    start = time.time()
+    names = [line.split("#", 1)[0].strip() for line in args.expect.read_text().splitlines()]
+    files = [args.runs / name / "coverage.dat" for name in names if name]
+    missing = [str(path.parent.name) for path in files if not path.exists()]
     tool = shutil.which("verilator_coverage")
-    if tool is None:
-        print("coverage: FAIL: verilator_coverage not found")
+    if missing or not files or tool is None:
+        print(f"coverage: FAIL: {'verilator_coverage not found' if tool is None else 'no coverage data'}"
+              f"{', runs without data: ' + ', '.join(missing) if missing else ''}")
         return 1
-    out.mkdir(parents=True, exist_ok=True)
-    merged = out / "merged.dat"
+    merged = args.out / "merged.dat"
+    args.out.mkdir(parents=True, exist_ok=True)
     print(f"coverage: merging {len(files)} runs into {merged}")
-    proc = subprocess.run([tool, "--write", str(merged)] + [str(f) for f in files],
-                          capture_output=True, text=True)
+    proc = subprocess.run([tool, "--write", str(merged)] + [str(f) for f in files], capture_output=True, text=True)
     if proc.returncode != 0 or not merged.exists():
-        print(proc.stdout + proc.stderr)
-        print("coverage: FAIL: merge failed")
+        print(proc.stdout + proc.stderr + "coverage: FAIL: merge failed")
         return 1
-    return report(read_points(merged), load_exclusions(Path(args.exclusions)), out)
+    status = report(read_points(merged), args.exclusions, args.out)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"job seconds: {time.time() - start:.0f} (CPU {usage.ru_utime + usage.ru_stime:.0f})")
+    return status
 
 
 if __name__ == "__main__":

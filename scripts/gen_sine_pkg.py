@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/etq_sine_pkg.sv, the quarter-wave sine table of etq_nco.
-
-The table holds sin((j + 0.5) * pi / (2 * ENTRIES)) for each entry j, scaled to
-NCO_AMPLITUDE with GUARD_W extra bits and offset by half an output LSB so that
-the oscillator rounds by truncation. The script also models the oscillator's
-arithmetic bit for bit over every table index and correction code, and refuses
-to write a table whose worst error or largest magnitude breaks the NCO limits.
-"""
+"""Quarter-wave sine table of etq_nco"""
 
 import argparse
 import sys
@@ -34,6 +27,8 @@ ERROR_LIMIT = 2.0
 
 
 def table_values():
+    """Entry j is sin((j + 0.5) * pi / (2 * ENTRIES)) with guard bits, plus half an output LSB,
+    so that the oscillator rounds by truncation"""
     entries = 1 << INDEX_W
     index = np.arange(entries, dtype=np.float64)
     angle = (index + 0.5) * np.pi / (2 * entries)
@@ -64,7 +59,8 @@ def quarter_model(table, index, fraction):
 
 
 def check_table(table):
-    """Worst error against the ideal tone over every code and both code ends."""
+    """Worst error against the ideal tone over every code and both ends of the dropped bits,
+    modelling the oscillator bit for bit"""
     codes = np.arange(1 << (INDEX_W + FRACTION_W), dtype=np.int64)
     index = codes >> FRACTION_W
     fraction = codes & ((1 << FRACTION_W) - 1)

@@ -1,9 +1,6 @@
 #!/usr/bin/env bash
-# Run one cocotb test module on Verilator with coverage
+# Coverage run on Verilator
 #   sim_verilator.sh MODEL_DIR RUN_DIR TOPLEVEL TEST_MODULES [Verilator arguments...]
-# Runs that give the same Verilator arguments share MODEL_DIR, so the model is
-# compiled once. With ETQ_VERILATOR_BUILD_ONLY set the script only compiles.
-# PYTHONPATH must already reach the test modules.
 set -euo pipefail
 
 model=$(realpath -m "$1")
