@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize one layout unit with gatesyn and lay it out with laypnr
-#   pnr.sh UNIT
+# Layout of one unit: gatesyn, then laypnr under the stock flow
 set -euo pipefail
 
 unit=${1:?usage: pnr.sh UNIT}
@@ -17,38 +16,20 @@ fail() {
 for tool in gatesyn laypnr make; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-for name in FLOW_HOME WC_LIB_FILES ADDITIONAL_LIBS TECH_LEF SC_LEF ADDITIONAL_LEFS \
-  DONT_USE_CELLS VERILOG_DEFINES; do
+for name in FLOW_HOME WC_LIB_FILES ADDITIONAL_LIBS TECH_LEF SC_LEF ADDITIONAL_LEFS DONT_USE_CELLS VERILOG_DEFINES; do
   [ -n "${!name:-}" ] || fail "$name is not set"
 done
 [ -f "$FLOW_HOME/Makefile" ] || fail "no flow Makefile in $FLOW_HOME"
-
-# Find the unit's row
-row=$(awk -v unit="$unit" '$1 == unit { print }' "$root/syn/pnr_units.txt")
-[ -n "$row" ] || fail "not in syn/pnr_units.txt"
-read -r _ top parameters _ <<<"$row"
+read -r _ top parameters _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") || fail "not in syn/pnr_units.txt"
 
 # Build the synthesis options
-options=(--top "$top" --same-polarity --reset i_rst_n --threads "$cores")
-for lib in $WC_LIB_FILES $ADDITIONAL_LIBS; do
-  options+=(--lib "$lib")
-done
-for lef in $TECH_LEF $SC_LEF $ADDITIONAL_LEFS; do
-  options+=(--lef "$lef")
-done
-for pattern in $DONT_USE_CELLS; do
-  options+=(--dont-use "$pattern")
-done
-for define in $VERILOG_DEFINES; do
-  options+=(-D "${define#-D}")
-done
-if [ "$parameters" != "-" ]; then
-  for parameter in ${parameters//,/ }; do
-    options+=(-G "$parameter")
-  done
-fi
-options+=(--tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H)
-options+=(--sdc "$root/syn/etq.sdc")
+options=(--top "$top" --same-polarity --reset i_rst_n --threads "$cores" --sdc "$root/syn/etq.sdc"
+  --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H)
+for lib in $WC_LIB_FILES $ADDITIONAL_LIBS; do options+=(--lib "$lib"); done
+for lef in $TECH_LEF $SC_LEF $ADDITIONAL_LEFS; do options+=(--lef "$lef"); done
+for pattern in $DONT_USE_CELLS; do options+=(--dont-use "$pattern"); done
+for define in $VERILOG_DEFINES; do options+=(-D "${define#-D}"); done
+[ "$parameters" = "-" ] || for parameter in ${parameters//,/ }; do options+=(-G "$parameter"); done
 
 # Start from empty folders, so that no report of an older run is read
 rm -rf "$out/synth" "$out/flow" "$out/run.txt" "$out/equiv" "$out/wiring.txt"

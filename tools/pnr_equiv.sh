@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Equivalence of one routed unit with eqcheck
-#   pnr_equiv.sh UNIT
 set -euo pipefail
 
 unit=${1:?usage: pnr_equiv.sh UNIT}
@@ -29,23 +28,13 @@ done
 netlist=$out/flow/results/asap7/$unit/base/6_final.v
 [ -f "$netlist" ] || fail "no routed netlist $netlist"
 [ -d "$out/synth/stages" ] || fail "no synthesis stages in $out/synth/stages"
-row=$(awk -v unit="$unit" '$1 == unit { print }' "$root/syn/pnr_units.txt")
-[ -n "$row" ] || fail "not in syn/pnr_units.txt"
-read -r _ top parameters _ <<<"$row"
+read -r _ top parameters _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") || fail "not in syn/pnr_units.txt"
 
 # Write the reference from the RTL, with the macros as boxes compared at their pins
 options=(--top "$top" --threads "$cores")
-for lib in $ADDITIONAL_LIBS; do
-  options+=(--lib "$lib")
-done
-for define in $VERILOG_DEFINES; do
-  options+=(-D "${define#-D}")
-done
-if [ "$parameters" != "-" ]; then
-  for parameter in ${parameters//,/ }; do
-    options+=(-G "$parameter")
-  done
-fi
+for lib in $ADDITIONAL_LIBS; do options+=(--lib "$lib"); done
+for define in $VERILOG_DEFINES; do options+=(-D "${define#-D}"); done
+[ "$parameters" = "-" ] || for parameter in ${parameters//,/ }; do options+=(-G "$parameter"); done
 echo "equiv: $unit: reference of $top ($parameters)"
 gatesyn ref "${options[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.found" \
   -F "$root/rtl/etq_common.f" >"$work/ref.log" 2>&1 || {
@@ -66,9 +55,7 @@ fi
 cp "$netlist" "$work/in/net.v"
 cp -r "$out/synth/stages" "$work/in/stages"
 libs=""
-for lib in $WC_LIB_FILES $ADDITIONAL_LIBS; do
-  libs="$libs${libs:+, }'$lib'"
-done
+for lib in $WC_LIB_FILES $ADDITIONAL_LIBS; do libs="$libs${libs:+, }'$lib'"; done
 cat >"$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
