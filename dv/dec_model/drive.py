@@ -26,12 +26,18 @@ def program(model, noise, cycle, timeout=0, decode_limit=0, slots=None):
 
 
 def feed(model, noise, cycle, period=16, slots=None):
-    """Send every round, one per period, then the data row. Returns the next cycle."""
+    """Send every round's records, one round per period, then the data row.
+
+    A record taken out of noise.records is simply not sent. Returns the next cycle.
+    """
     geom = noise.geom
     slots = slots or {index: slot_of(model.build, index) for index in range(geom.n_qubits)}
-    for r in range(noise.n_rounds):
-        for index in range(geom.n_data, geom.n_qubits):
-            seq, state = noise.records[index][r]
+    by_round = [[] for _ in range(noise.n_rounds)]
+    for index in range(geom.n_data, geom.n_qubits):
+        for seq, state in noise.records[index]:
+            by_round[(seq - noise.first_seq[index]) % rm.SEQ_MOD].append((index, seq, state))
+    for records in by_round:
+        for index, seq, state in records:
             model.record(cycle, *slots[index], seq, state)
         cycle += period
     for q in range(geom.n_data):
