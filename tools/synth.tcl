@@ -1,6 +1,5 @@
 # Synthesis of one build at the slow corner
-#   gatesyn tools/synth.tcl BUILD FILE_LIST OUT_DIR
-# The platform and design settings come from the environment (syn/platform.mk).
+#   gatesyn tools/synth.tcl BUILD FILE_LIST OUT_DIR, with the settings in the environment
 
 lassign $argv build file_list out_dir
 if {$out_dir eq ""} {
@@ -21,8 +20,8 @@ proc need_file {path} {
   return $path
 }
 
-# Read a file list: sources, nested lists, -G parameters and -D defines
-# Paths count from the folder of the list, where lint and elaboration run.
+# Read a file list of sources, nested lists, -G parameters and -D defines, with paths
+# from the folder of the list
 proc read_file_list {path} {
   set words {}
   set handle [open [need_file $path]]
@@ -35,22 +34,11 @@ proc read_file_list {path} {
   for {set i 0} {$i < [llength $words]} {incr i} {
     set word [lindex $words $i]
     switch -glob -- $word {
-      -F - -f {
-        incr i
-        read_file_list [file join $base [lindex $words $i]]
-      }
-      -G* {
-        lappend ::rtl_options -parameter [string range $word 2 end]
-      }
-      -D* {
-        lappend ::rtl_options -define [string range $word 2 end]
-      }
-      -* - +* {
-        error "synth: $path: option $word is not understood"
-      }
-      default {
-        lappend ::rtl_files [need_file [file join $base $word]]
-      }
+      -F - -f { read_file_list [file join $base [lindex $words [incr i]]] }
+      -G* { lappend ::rtl_options -parameter [string range $word 2 end] }
+      -D* { lappend ::rtl_options -define [string range $word 2 end] }
+      -* - +* { error "synth: $path: option $word is not understood" }
+      default { lappend ::rtl_files [need_file [file join $base $word]] }
     }
   }
 }
@@ -61,20 +49,14 @@ puts "synth: $build build from $file_list into $out_dir"
 
 # Libraries, standard cells first so that they set the units
 set_thread_count [need_env SYNTH_THREADS]
-foreach lib [need_env WC_LIB_FILES] {
-  read_liberty [need_file $lib]
-}
-foreach lib [need_env ADDITIONAL_LIBS] {
+foreach lib [concat [need_env WC_LIB_FILES] [need_env ADDITIONAL_LIBS]] {
   read_liberty [need_file $lib]
 }
 set_dont_use [need_env DONT_USE_CELLS]
 
 # Layers and cell sizes for the wire estimate
 set lefs [concat [need_env TECH_LEF] [need_env SC_LEF] [need_env ADDITIONAL_LEFS]]
-foreach lef $lefs {
-  need_file $lef
-}
-read_lef {*}$lefs
+read_lef {*}[lmap lef $lefs {need_file $lef}]
 flow_source [need_file [need_env SET_RC_TCL]]
 
 # Design, with registers kept in their written polarity for equivalence checks
