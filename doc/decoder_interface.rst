@@ -186,7 +186,8 @@ A session ends in one of three ways:
   The end record carries STOPPED.
 * By BACKLOG, when a completing round finds a detector-row FIFO full. The
   session stops as for STOP, the rows of that round are discarded, and the end
-  record carries BACKLOG instead of STOPPED.
+  record carries BACKLOG instead of STOPPED. That round still counts as
+  completed in ROUNDS.
 
 When a session ends, its end record is formed and the decoder becomes idle.
 STOP while idle has no effect. While a session runs or stops, writes to
@@ -214,7 +215,8 @@ no harm. Data records are taken at any time in a session with
 with ``N_ROUNDS = 0``.
 
 * The first data record sets the qubit's data bit to its state. With ABORTED
-  set the bit reads 0 and MISSING is counted once.
+  set the bit reads 0 and MISSING is counted once, and the bit counts as
+  arrived.
 * A data record for a qubit whose bit has already arrived counts DUPLICATE and
   is ignored.
 * A data record for a qubit whose bit was filled at a timeout counts STALE and
@@ -526,7 +528,8 @@ The AXI4-Lite port has the same timing and rules as the sequencer's, given in
 the interface specification ("Registers"). Unmapped addresses, map entries at
 ``N_QUBITS`` and above, and addresses that are not a multiple of 4 answer
 SLVERR and read zero. Writes to read-only registers are ignored and answered
-OKAY. WSTRB is ignored.
+OKAY, and CTRL reads as zero. WSTRB is ignored. The map entries keep only the
+fields below, so their other bits read zero.
 
 .. list-table::
    :header-rows: 1
@@ -558,7 +561,7 @@ OKAY. WSTRB is ignored.
      - 0
      - ``[0]`` RUNNING, ``[1]`` STOPPING, ``[2]`` X engine busy, ``[3]`` Z
        engine busy, ``[4]`` OUTCOME_VALID and ``[5]`` OUTCOME of the last
-       ended session
+       ended session, kept through START until the next end
    * - 0x00010
      - ERROR
      - W1C
