@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -105,15 +106,16 @@ def build_models(tests, build_root, jobs):
         start = time.time()
         proc = subprocess.run(cmd, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                               text=True)
-        print(f"run_tests: {name} done in {time.time() - start:.0f} s, exit {proc.returncode}")
+        seconds = time.time() - start
+        print(f"run_tests: {name} done in {seconds:.0f} s, exit {proc.returncode}")
         if proc.returncode != 0:
             print(proc.stdout)
-            return name
-        return None
+        # Count a build's time once for each compile job that it ran
+        return name if proc.returncode else None, seconds * max(1, jobs // workers)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         results = list(pool.map(build, models.values()))
-    return [name for name in results if name]
+    return [name for name, _ in results if name], sum(seconds for _, seconds in results)
 
 
 def run_one(entry, build_root, sim):
@@ -176,8 +178,9 @@ def main():
         return 1
     build_root = Path(args.build)
     print(f"run_tests: {len(tests)} runs on {args.jobs} jobs, {args.sim} simulator")
+    job_seconds = 0.0
     if args.sim == "verilator":
-        broken = build_models(tests, build_root, args.jobs)
+        broken, job_seconds = build_models(tests, build_root, args.jobs)
         if broken:
             print(f"run_tests: models failed to compile: {broken}")
             print(f"0 passed, {len(tests)} failed")
@@ -189,6 +192,7 @@ def main():
         futures = [pool.submit(run_one, t, build_root, args.sim) for t in tests]
         for future in concurrent.futures.as_completed(futures):
             entry, build, code, seconds = future.result()
+            job_seconds += seconds
             cases = read_results(build)
             print(f"  run   {entry['name']} took {seconds:.0f} s")
             if cases is None or not cases:
@@ -223,6 +227,8 @@ def main():
     if known_failed:
         print(f"run_tests: {known_failed} known failures, listed in doc/known_issues.rst")
     print(f"{passed} passed, {failed} failed")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"job seconds: {job_seconds:.0f} (CPU {usage.ru_utime + usage.ru_stime:.0f})")
     return 1 if failed else 0
 
 
