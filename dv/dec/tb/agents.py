@@ -4,7 +4,7 @@ import heapq
 import logging
 
 from cocotb.triggers import ClockCycles, Event, First, RisingEdge, ValueChange
-from cocotbext.axi import AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiStreamSink, AxiStreamSource
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_component, uvm_driver, uvm_monitor, uvm_transaction
 
 from axil_ports import PortBus
@@ -12,7 +12,6 @@ from dec.tb.regs import RECORD_BITS, SLOT_KEEP_BITS
 from tb.common import value_of
 
 MAX_SOURCES = 7
-RECORD_BYTES = RECORD_BITS // 8
 RECORD_MASK = (1 << RECORD_BITS) - 1
 
 
@@ -44,6 +43,44 @@ class OutputRecord(uvm_transaction):
         self.last = last
 
 
+class RecordSource(AxiStreamSource):
+    """AxiStreamSource that offers one whole transfer per queued item, driven
+    from packed words. The stock source walks every byte lane in Python, which
+    took most of the run time with 256-lane transfers."""
+
+    def send_transfer(self, data, keep):
+        self.queue.put_nowait((data, keep))
+        self.idle_event.clear()
+        self.active_event.set()
+        self.queue_occupancy_frames += 1
+
+    async def _run(self):
+        offered = False
+        self.active = False
+        clock_edge_event = RisingEdge(self.clock)
+        while True:
+            await clock_edge_event
+            if offered and not self.bus.tready.value:
+                continue
+            offered = False
+            if not self.queue.empty() and not self.pause:
+                data, keep = self.queue.get_nowait()
+                self.dequeue_event.set()
+                self.queue_occupancy_frames -= 1
+                self.bus.tdata.value = data
+                self.bus.tkeep.value = keep
+                self.bus.tvalid.value = 1
+                self.active = True
+                offered = True
+                continue
+            self.bus.tvalid.value = 0
+            self.active = False
+            if self.queue.empty():
+                self.idle_event.set()
+                self.active_event.clear()
+                await self.active_event.wait()
+
+
 class SourceDriver(uvm_driver):
     """One AxiStreamSource per source, fed with the transfers of a Schedule,
     each sent so that it is offered in its planned cycle or as soon after as the
@@ -60,7 +97,7 @@ class SourceDriver(uvm_driver):
                           tkeep=source_port(dut, source, "tkeep"), tvalid=source_port(dut, source, "tvalid"),
                           tready=source_port(dut, source, "tready"))
             logging.getLogger(f"cocotb.{dut._name}.s{source}").setLevel(logging.WARNING)
-            self.sources.append(AxiStreamSource(bus, dut.i_clk))
+            self.sources.append(RecordSource(bus, dut.i_clk))
         # Absent sources offer nothing
         for source in range(n_src, MAX_SOURCES):
             source_port(dut, source, "tvalid").value = 0
@@ -79,13 +116,14 @@ class SourceDriver(uvm_driver):
             self.sequence += 1
         self.wake.set()
 
-    def frame(self, slots):
-        data = bytearray(self.n_slots * RECORD_BYTES)
-        keep = [0] * (self.n_slots * RECORD_BYTES)
+    @staticmethod
+    def transfer(slots):
+        """tdata and tkeep of a transfer: all keep bits of a filled slot set."""
+        data = keep = 0
         for slot, record in slots.items():
-            data[slot * RECORD_BYTES:(slot + 1) * RECORD_BYTES] = (record & RECORD_MASK).to_bytes(RECORD_BYTES, "little")
-            keep[slot * RECORD_BYTES:(slot + 1) * RECORD_BYTES] = [1] * RECORD_BYTES
-        return AxiStreamFrame(bytes(data), tkeep=keep)
+            data |= (record & RECORD_MASK) << (RECORD_BITS * slot)
+            keep |= ((1 << SLOT_KEEP_BITS) - 1) << (SLOT_KEEP_BITS * slot)
+        return data, keep
 
     async def run_phase(self):
         while True:
@@ -102,7 +140,7 @@ class SourceDriver(uvm_driver):
                 continue
             while self.pending and self.pending[0][0] - 1 <= now:
                 _, _, source, slots = heapq.heappop(self.pending)
-                self.sources[source].send_nowait(self.frame(slots))
+                self.sources[source].send_transfer(*self.transfer(slots))
                 self.sent += 1
                 self.records_sent += len(slots)
 
@@ -124,6 +162,12 @@ class SourceMonitor(uvm_monitor):
         self.transfers = 0
         self.records = 0
         self.last_transfer = None
+        self.watched = {}
+
+    def watch(self, keys):
+        """Keep the cycle in which each (source, slot, seq) in `keys` is taken."""
+        for key in keys:
+            self.watched[key] = None
 
     def bind(self, dut, clock, n_src, n_slots, control, errors):
         self.dut = dut
@@ -166,7 +210,10 @@ class SourceMonitor(uvm_monitor):
         for slot in range(self.n_slots):
             if keep >> (SLOT_KEEP_BITS * slot) & 1:
                 self.records += 1
-                self.ap.write(SourceRecord(cycle, source, slot, data >> (RECORD_BITS * slot) & RECORD_MASK))
+                item = SourceRecord(cycle, source, slot, data >> (RECORD_BITS * slot) & RECORD_MASK)
+                if (source, slot, item.seq) in self.watched:
+                    self.watched[(source, slot, item.seq)] = cycle
+                self.ap.write(item)
 
 
 class SourceAgent(uvm_agent):

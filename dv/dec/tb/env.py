@@ -193,15 +193,16 @@ class DecEnv(uvm_env):
         self.output.set_ready(kind, **options)
 
     async def wait_end(self, session, poll=16):
-        """Wait for the end record of `session`, or with tready patterns that drop
-        records, for the block to leave the session. Returns the record or None."""
+        """Wait for the end record of `session`. With a tready pattern that may drop
+        records, stop waiting once STATUS shows the block out of the session, since
+        the end record may be dropped or still staged. Returns the record or None."""
         while True:
             item = self.record_board.ends.get(session)
             if item is not None:
                 return item
             if self.allow_drops:
                 (status, _), = await self.read_many([rm.REG_STATUS])
-                if not status & STATUS_ACTIVE and value_of(self.dut.o_rec_tvalid) != 1:
+                if not status & STATUS_ACTIVE:
                     return self.record_board.ends.get(session)
                 await self.cycles(16 * poll)
             else:

@@ -123,6 +123,7 @@ class Schedule:
     def __init__(self):
         self.transfers = {}
         self.data_keys = set()
+        self.round_end = {}
         self.last_cycle = 0
         self._tone_cycle = {}
 
@@ -195,8 +196,9 @@ def session_schedule(qmap, session, base, rng, timing=None):
         else:
             t, k = (0, q - geom.n_data) if q < geom.n_data + geom.n_stab else (1, q - geom.n_data - geom.n_stab)
             for r in range(n_rounds):
-                place(base + r * timing.period + jitter(source), q, (qmap.seq[q] + r) % SEQ_MOD,
-                      session.anc[r][t][k])
+                cycle = place(base + r * timing.period + jitter(source), q, (qmap.seq[q] + r) % SEQ_MOD,
+                              session.anc[r][t][k])
+                schedule.round_end[r] = max(schedule.round_end.get(r, cycle), cycle)
             last = base + n_rounds * timing.period + timing.spread + timing.skew
         if after:
             place(last, q, tones.take((source, slot)), int(rng.integers(2)))
