@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Signal is not used: 'i_
 lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Signal is not used: 'i_s_axil_wstrb'"
 // Live branch table entries are read-only, so a write to them needs only the mapped bit of its decode
 lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Bits of signal are not used: 'write_access'[8]"
+
+// Decoder package constants serve both builds, every unit and the testbench
+lint_off -rule UNUSEDPARAM -file "*etq_dec_pkg.sv"
