@@ -27,12 +27,13 @@ module etq_dec_fifo #(
     return sum[PTR_W-1:0];
   endfunction
 
-  logic [  DEPTH-1:0][WIDTH-1:0] cell_r;
-  logic [  PTR_W-1:0]            head_r;
-  logic [  PTR_W-1:0]            tail_r;
-  logic [LEVEL_W-1:0]            level_r;
-  logic                          push;
-  logic                          pop;
+  logic [   DEPTH-1:0][WIDTH-1:0] cell_r;
+  logic [   PTR_W-1:0]            head_r;
+  logic [   PTR_W-1:0]            tail_r;
+  logic [ LEVEL_W-1:0]            level_r;
+  logic [2**PTR_W-1:0][WIDTH-1:0] cell_all;
+  logic                           push;
+  logic                           pop;
 
   assign o_in_ready = level_r != LEVEL_W'(DEPTH);
   assign o_out_valid = level_r != '0;
@@ -59,7 +60,13 @@ module etq_dec_fifo #(
     end
   end
 
-  assign o_out_data = cell_r[head_r];
+  // Read through a power-of-two table so that no index passes its end
+  always_comb begin
+    cell_all = '0;
+    cell_all[DEPTH-1:0] = cell_r;
+  end
+
+  assign o_out_data = cell_all[head_r];
   assign o_level = level_r;
 
   // Occupancy
