@@ -119,27 +119,19 @@ class DecoderEnv(DecEnv):
         self.tap_board = TapBoard("tap_board", self)
 
     def connect_phase(self):
-        dut = self.dut
-        build = self.build
-        self.axil.monitor.ap.connect(self.predictor.analysis_export)
-        self.sources.monitor.ap.connect(self.predictor.analysis_export)
-        self.sources.monitor.ap.connect(self.tap_board.analysis_export)
-        self.output.monitor.ap.connect(self.record_board.analysis_export)
-        self.reset_monitor.bind(dut, self.clock, build.n_src, self.protocol_errors)
-        self.axil.bind(dut, self.clock)
-        self.bind_agents(dut, build)
-        self.sources.monitor.bind(dut, self.clock, build.n_src, build.n_slots, self.reset_monitor,
-                                  self.protocol_errors)
-        self.output.bind(dut, self.clock, self.reset_monitor, self.protocol_errors)
-        self.model = self.predictor.new_model(build)
-
-    def bind_agents(self, dut, build):
         driver = self.sources.driver
+        driver.bind = lambda dut, clock, n_src, n_slots: self.bind_agents(driver, dut, clock, n_src, n_slots)
+        super().connect_phase()
+        self.sources.monitor.ap.connect(self.tap_board.analysis_export)
+
+    @staticmethod
+    def bind_agents(driver, dut, clock, n_src, n_slots):
+        """Bind the source driver as its own bind does, with no source on input 0."""
         driver.dut = dut
-        driver.clock = self.clock
-        driver.n_slots = build.n_slots
+        driver.clock = clock
+        driver.n_slots = n_slots
         driver.sources = [SequencerInput()]
-        for source in range(1, build.n_src):
+        for source in range(1, n_src):
             bus = PortBus(dut, f"s{source}", **{signal: getattr(dut, f"s{source}_{signal}")
                                                 for signal in STREAM_SIGNALS})
             logging.getLogger(f"cocotb.{dut._name}.s{source}").setLevel(logging.WARNING)

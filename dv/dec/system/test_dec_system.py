@@ -272,6 +272,7 @@ async def run_session(seq, dec, plan, index):
 
     await seq.write(rm.REG_CTRL, rm.CTRL_STOP)
     await seq.cycles(rm.STOP_DRAIN + 8)
+    await dec.check_registers(f"after session {number}")
 
 
 def check_plan(log, prediction, plans):
