@@ -122,7 +122,7 @@ def scan_file(path):
         if sum(line.strip() == marker for line in lines) != 1:
             fail(f"{path.name}: section comment '{marker}' is not found exactly once")
     section = {marker: (klass, test) for marker, klass, test in sections}
-    ifdefs, in_checks, skip, depth, open_kind = [], False, None, 0, None
+    ifdefs, in_checks, skipping, depth, open_kind = [], False, False, 0, None
     found = []
     for number, raw in enumerate(lines, start=1):
         stripped = raw.strip()
@@ -147,18 +147,10 @@ def scan_file(path):
         if in_checks or body.startswith("endmodule"):
             continue
 
-        # Skip headers, instances, assertions and declarations to their end
-        if skip is None:
-            if body.startswith("module "):
-                skip = "list"
-            elif ASSERTION.match(body) or body.split()[0] in SKIP_WORDS:
-                skip, depth = "statement", 0
-        if skip == "list":
-            skip = None if body == ");" else skip
-            continue
-        if skip == "statement":
-            depth += depth_of(body)
-            skip = None if depth <= 0 and body.endswith(";") else skip
+        # Skip assertions and declarations to their end
+        if skipping or ASSERTION.match(body) or body.split()[0] in SKIP_WORDS:
+            depth = depth_of(body) + (depth if skipping else 0)
+            skipping = depth > 0 or not body.endswith(";")
             continue
         if "$error" in body or "$fatal" in body or "$display" in body or re.search(r"\bbegin\s*:\s*\w+", body):
             open_kind = None
@@ -360,6 +352,8 @@ def command_draw(args):
     paths = sorted({path for pattern in args.files for path in ROOT.glob(pattern)
                     if path.suffix == ".sv" and not path.name.endswith("_pkg.sv")})
     missing = [path.name for path in paths if path.name not in UNITS]
+    if args.count < 1:
+        fail("the count of rows to add must be one or more")
     if not paths or missing:
         fail(f"no unit entry for {', '.join(missing)}" if missing else "no RTL file matches")
     candidates = {c["key"]: c for path in paths if UNITS[path.name] for c in scan_file(path)}
@@ -430,56 +424,52 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_test(copy, test, timeout):
-    """Run one manifest entry in a copy and judge it: verdict, reason, seconds, cases"""
-    build = copy / "build" / "run" / test
-    start = time.time()
+def judge(tree, row, test, timeout):
+    """Plant a row's fault in a fresh copy, or none for a baseline, run its test and judge it"""
+    copy, line = BUILD / (row["ID"] if row else f"base_{test}"), None
+    copy_tree(tree, copy)
+    if row:
+        lines = (copy / row["File"]).read_text().splitlines(keepends=True)
+        index = locate(lines, row)
+        if index is None:
+            return "invalid", "line gone", 0.0, None
+        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["New text"] + ("\n" if lines[index].endswith("\n") else "")
+        (copy / row["File"]).write_text("".join(lines))
+        line = index + 1
+
+    # Run the test alone, and kill the whole run at the wall-clock limit
+    build, start = copy / "build" / "run" / test, time.time()
     with open(copy / "run.log", "w") as log:
-        proc = subprocess.Popen([sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$",
-                                 "--jobs", "1", "--build", str(build.parent)],
-                                cwd=copy, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        proc = subprocess.Popen([sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$", "--jobs", "1",
+                                 "--build", str(build.parent)], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
             code = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return "invalid", f"wall-clock time-out after {timeout} s", time.time() - start, 0
+            return "invalid", f"wall-clock time-out after {timeout} s", time.time() - start, line
     seconds = time.time() - start
+
+    # Judge the run by its results file, then by the simulator's exit status
     if not (build / "results.xml").exists():
-        started = (build / "sim.log").exists() and "Running tests" in (build / "sim.log").read_text(errors="replace")
-        return "invalid", "the simulation stopped without results" if started else "build error", seconds, 0
+        log_text = (build / "sim.log").read_text(errors="replace") if (build / "sim.log").exists() else ""
+        reason = "the simulation stopped without results" if "Running tests" in log_text else "build error"
+        return "invalid", reason, seconds, line
     cases = [(case.get("name"), case.find("failure") if case.find("failure") is not None else case.find("error"),
               case.find("skipped") is not None) for case in ET.parse(build / "results.xml").getroot().iter("testcase")]
     if not cases or any(skipped for _, _, skipped in cases):
-        return "invalid", "a test case was skipped" if cases else "no test cases ran", seconds, len(cases)
+        return "invalid", "a test case was skipped" if cases else "no test cases ran", seconds, line
     failed = [(name, failure) for name, failure, _ in cases if failure is not None]
     if failed:
         kind = "cycle watchdog" if any("cycle watchdog" in f.get("message", "") for _, f in failed) else "test failed"
         names = ", ".join(name for name, _ in failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
-        return "killed", f"{kind}: {names}", seconds, len(cases)
+        return "killed", f"{kind}: {names}", seconds, line
     exit_match = re.search(r"simulator exit (\S+)", (copy / "run.log").read_text())
     if exit_match or code != 0:
-        return "killed", f"design assertion, simulator exit {exit_match.group(1) if exit_match else code}", \
-            seconds, len(cases)
-    return "survived", "", seconds, len(cases)
-
-
-def judge(tree, row, test, timeout):
-    """Plant a row's fault in a fresh copy, or none for a baseline, and run its test"""
-    copy = BUILD / (row["ID"] if row else f"base_{test}")
-    copy_tree(tree, copy)
-    line = None
-    if row:
-        path = copy / row["File"]
-        lines = path.read_text().splitlines(keepends=True)
-        index = locate(lines, row)
-        if index is None:
-            return "invalid", "line gone", 0.0, 0, None
-        indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["New text"] + ("\n" if lines[index].endswith("\n") else "")
-        path.write_text("".join(lines))
-        line = index + 1
-    return (*run_test(copy, test, timeout), line)
+        return "killed", f"design assertion, simulator exit {exit_match[1] if exit_match else code}", seconds, line
+    return "survived", "", seconds, line
 
 
 def command_run(args):
@@ -513,11 +503,11 @@ def command_run(args):
             if row is None:
                 base[test] = result
                 state = "pass" if result[0] == "survived" else f"FAIL ({result[1]})"
-                print(f"  baseline  {test:24s} {state}, {result[3]} cases, {result[2]:.0f} s", flush=True)
+                print(f"  baseline  {test:24s} {state}, {result[2]:.0f} s", flush=True)
                 continue
             outcome[row["ID"]] = list(result)
             verdict = result[0] + (" waived" if result[0] == "survived" and row["Waiver"].strip() else "")
-            print(f"  {verdict:15s} {row['ID']} {row['Class']:8s} {row['File']}:{result[4] or row['Line']:<5} "
+            print(f"  {verdict:15s} {row['ID']} {row['Class']:8s} {row['File']}:{result[3] or row['Line']:<5} "
                   f"{test:22s} {result[2]:4.0f} s{f' ({result[1]})' if result[1] else ''}", flush=True)
 
     # Judge a mutant only against a passing baseline
@@ -544,7 +534,7 @@ def command_run(args):
         if args.record:
             waived = result[0] == "survived" and row["Waiver"].strip()
             row["Result"] = "survived, waived" if waived else result[0] + (f" ({result[1]})" if result[1] else "")
-            row["Line"] = str(result[4] or row["Line"])
+            row["Line"] = str(result[3] or row["Line"])
     if args.record:
         write_table(title, notes, rows, trailer)
         print("mutants: results written to the table")
