@@ -125,11 +125,6 @@ Weaknesses
        among them the queues' target and reach registers, which take the
        unwritten RAM's output while their queue is empty. The RTL shows the
        same, and every control output is known.
-   * - Length of the queue module
-     - ``rtl/etq_seq_queue.sv`` holds about 650 lines of logic, past the
-       guide of about 600 for one module. It was not split for this release.
-       A split also changes the file lists of the queue proof and the
-       sequencer bench, which name the file.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150

@@ -2,9 +2,11 @@ Etamine-QCS microarchitecture
 =============================
 
 This guide describes the units inside ``etq_top`` and the cycle contracts
-between them. Types, widths and constants are in ``etq_pkg``. The interface
-specification (``doc/interface.rst``) says what the ports do, and this page
-says how the work is split so that each unit can be built and tested alone.
+between them. Types, widths and constants are in ``etq_pkg``, and the command
+kinds that a queue shares with its pending list are in ``etq_seq_pkg``. The
+interface specification (``doc/interface.rst``) says what the ports do, and
+this page says how the work is split so that each unit can be built and tested
+alone.
 
 In the cycle contracts below, ``W`` is the word that ``etq_timebase`` reads in
 that cycle, and "cycle ``X``" means the cycle in which the timebase reads
@@ -22,8 +24,12 @@ Units
    * - ``etq_timebase``
      - Word counter, run state, START and STOP timing
    * - ``etq_sequencer``, ``etq_seq_queue``
-     - One queue per tone and drive channel on ``etq_ram_1r1w``, issue and
-       dispatch of commands, LATE and ILLEGAL, WAIT_BRANCH stall and skip
+     - One queue per tone and drive channel on ``etq_ram_1r1w``, with its
+       head buffers and prefetch, issue of commands, LATE and ILLEGAL,
+       WAIT_BRANCH stall and skip
+   * - ``etq_seq_dispatch``
+     - Pending list of one queue, second-command check, and the command buses
+       of each word
    * - ``etq_nco``
      - Phase law, quarter-wave table with first-order correction, eight
        cos/sin pairs per cycle

@@ -3,6 +3,8 @@ etq_sine_pkg.sv
 etq_ram_1r1w.sv
 etq_ram_1rw.sv
 etq_timebase.sv
+etq_seq_pkg.sv
+etq_seq_dispatch.sv
 etq_seq_queue.sv
 etq_sequencer.sv
 etq_nco.sv

@@ -2,6 +2,7 @@
 
 module etq_seq_queue
   import etq_pkg::*;
+  import etq_seq_pkg::*;
 #(
     parameter  bit DRIVE  = 1'b0,
     parameter  int NEAR_W,
@@ -46,23 +47,7 @@ module etq_seq_queue
   localparam int CHUNK_W = 8;
   localparam int CHUNKS = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
 
-  // Four low bits tell apart the PENDING_DEPTH consecutive words that pending targets span
-  localparam int TAG_BITS = 4;
-
-  // Command kinds
-  localparam int KINDS = 5;
-  localparam int KIND_PLAY = 0;
-  localparam int KIND_WINDOW = 1;
-  localparam int KIND_FREQ = 2;
-  localparam int KIND_PHASE = 3;
-  localparam int KIND_WAIT = 4;
-
   localparam logic [POS_W-1:0] FULL_LEVEL = POS_W'(QUEUE_DEPTH);
-
-  // Buffers that can issue, the main one and the skip continuation
-  localparam int MAIN = 0;
-  localparam int ALT = 1;
-  localparam int BUFFERS = 2;
 
   typedef struct packed {
     logic [WORD_COUNT_W-1:0] word;
@@ -89,14 +74,6 @@ module etq_seq_queue
     reach_t              reach;
     logic [TAG_BITS-1:0] tag;
   } front_t;
-
-  typedef struct packed {
-    logic [KINDS-1:0]     kind;
-    logic [TAG_BITS-1:0]  tag;
-    logic [OFFSET_W-1:0]  offset;
-    logic [MAX_TONES-1:0] tone_mask;
-    logic [ARG_W-1:0]     arg;
-  } entry_t;
 
   function automatic slot_t decode(input etq_instr_t instr);
     slot_t slot;
@@ -186,142 +163,125 @@ module etq_seq_queue
     return diff[POS_W-1];
   endfunction
 
-  if ((1 << TAG_BITS) < PENDING_DEPTH) begin : g_tag_check
-    $error("TAG_BITS cannot tell apart the words of the pending list");
-  end
-
   // Queue positions
-  logic            [           POS_W-1:0]                   tail_r;
-  logic            [           POS_W-1:0]                   tail_nxt;
-  logic            [           POS_W-1:0]                   head_r;
-  logic            [           POS_W-1:0]                   head_nxt;
-  logic            [           POS_W-1:0]                   level;
-  logic                                                     push;
-  logic                                                     skip_debt;
+  logic           [  POS_W-1:0] tail_r;
+  logic           [  POS_W-1:0] tail_nxt;
+  logic           [  POS_W-1:0] head_r;
+  logic           [  POS_W-1:0] head_nxt;
+  logic           [  POS_W-1:0] level;
+  logic                         push;
+  logic                         skip_debt;
 
   // Main head buffer
-  slot_t                                                    main_slot_r       [        SLOTS];
-  slot_t                                                    main_slot_nxt     [        SLOTS];
-  reach_t                                                   main_reach_r;
-  reach_t                                                   main_reach_nxt;
-  logic            [         COUNT_W-1:0]                   main_count_r;
-  logic            [         COUNT_W-1:0]                   main_count_nxt;
-  logic            [           POS_W-1:0]                   main_fetch_r;
-  logic            [           POS_W-1:0]                   main_fetch_nxt;
-  logic                                                     main_inflight_r;
-  logic                                                     main_inflight_nxt;
-  logic            [           POS_W-1:0]                   main_target_r;
-  logic            [           POS_W-1:0]                   main_target_nxt;
+  slot_t                        main_slot_r       [    SLOTS];
+  slot_t                        main_slot_nxt     [    SLOTS];
+  reach_t                       main_reach_r;
+  reach_t                       main_reach_nxt;
+  logic           [COUNT_W-1:0] main_count_r;
+  logic           [COUNT_W-1:0] main_count_nxt;
+  logic           [  POS_W-1:0] main_fetch_r;
+  logic           [  POS_W-1:0] main_fetch_nxt;
+  logic                         main_inflight_r;
+  logic                         main_inflight_nxt;
+  logic           [  POS_W-1:0] main_target_r;
+  logic           [  POS_W-1:0] main_target_nxt;
 
   // Alternate head buffer, the skip continuation of a wait
-  slot_t                                                    alt_slot_r        [    ALT_SLOTS];
-  slot_t                                                    alt_slot_nxt      [    ALT_SLOTS];
-  reach_t                                                   alt_reach_r;
-  reach_t                                                   alt_reach_nxt;
-  logic            [         COUNT_W-1:0]                   alt_count_r;
-  logic            [         COUNT_W-1:0]                   alt_count_nxt;
-  logic            [           POS_W-1:0]                   alt_head_r;
-  logic            [           POS_W-1:0]                   alt_head_nxt;
-  logic            [           POS_W-1:0]                   alt_fetch_r;
-  logic            [           POS_W-1:0]                   alt_fetch_nxt;
-  logic                                                     alt_inflight_r;
-  logic                                                     alt_inflight_nxt;
-  logic            [           POS_W-1:0]                   alt_target_r;
-  logic            [           POS_W-1:0]                   alt_target_nxt;
-  logic                                                     keep_alt;
+  slot_t                        alt_slot_r        [ALT_SLOTS];
+  slot_t                        alt_slot_nxt      [ALT_SLOTS];
+  reach_t                       alt_reach_r;
+  reach_t                       alt_reach_nxt;
+  logic           [COUNT_W-1:0] alt_count_r;
+  logic           [COUNT_W-1:0] alt_count_nxt;
+  logic           [  POS_W-1:0] alt_head_r;
+  logic           [  POS_W-1:0] alt_head_nxt;
+  logic           [  POS_W-1:0] alt_fetch_r;
+  logic           [  POS_W-1:0] alt_fetch_nxt;
+  logic                         alt_inflight_r;
+  logic                         alt_inflight_nxt;
+  logic           [  POS_W-1:0] alt_target_r;
+  logic           [  POS_W-1:0] alt_target_nxt;
+  logic                         keep_alt;
 
   // Wait state
-  logic                                                     waiting_r;
-  logic                                                     waiting_nxt;
-  logic            [          SKIP_W-1:0]                   skip_r;
-  logic            [          SKIP_W-1:0]                   skip_nxt;
-  logic                                                     skipping_r;
-  logic                                                     skipping_nxt;
-  logic                                                     resume;
-  logic                                                     blocked;
-  logic                                                     use_alt;
+  logic                         waiting_r;
+  logic                         waiting_nxt;
+  logic           [ SKIP_W-1:0] skip_r;
+  logic           [ SKIP_W-1:0] skip_nxt;
+  logic                         skipping_r;
+  logic                         skipping_nxt;
+  logic                         resume;
+  logic                         blocked;
+  logic                         use_alt;
 
   // First instructions of both buffers
-  slot_t                                                    front_slot        [      BUFFERS];
-  reach_t                                                   front_reach       [      BUFFERS];
-  logic            [         COUNT_W-1:0]                   front_count       [      BUFFERS];
-  front_t                                                   front             [      BUFFERS];
+  slot_t                        front_slot        [  BUFFERS];
+  reach_t                       front_reach       [  BUFFERS];
+  logic           [COUNT_W-1:0] front_count       [  BUFFERS];
+  etq_seq_key_t                 front_key         [  BUFFERS];
+  logic           [BUFFERS-1:0] duplicate;
+  front_t                       front             [  BUFFERS];
 
   // Buffer that issues in this cycle
-  slot_t                                                    live_slot         [        SLOTS];
-  front_t                                                   live;
-  logic            [         COUNT_W-1:0]                   live_count;
-  logic            [           POS_W-1:0]                   live_fetch;
-  logic            [           POS_W-1:0]                   live_fetch_next;
-  logic            [           POS_W-1:0]                   live_head;
-  logic            [           POS_W-1:0]                   live_head_next;
-  logic            [           POS_W-1:0]                   live_target;
-  logic            [           POS_W-1:0]                   second_target;
-  logic                                                     live_inflight;
-  reach_t                                                   first_reach;
-  reach_t                                                   second_reach;
-  reach_t                                                   main_first_reach;
-  reach_t                                                   main_second_reach;
-  reach_t                                                   alt_first_reach;
-  reach_t                                                   alt_second_reach;
+  slot_t                        live_slot         [    SLOTS];
+  front_t                       live;
+  logic           [COUNT_W-1:0] live_count;
+  logic           [  POS_W-1:0] live_fetch;
+  logic           [  POS_W-1:0] live_fetch_next;
+  logic           [  POS_W-1:0] live_head;
+  logic           [  POS_W-1:0] live_head_next;
+  logic           [  POS_W-1:0] live_target;
+  logic           [  POS_W-1:0] second_target;
+  logic                         live_inflight;
+  reach_t                       first_reach;
+  reach_t                       second_reach;
+  reach_t                       main_first_reach;
+  reach_t                       main_second_reach;
+  reach_t                       alt_first_reach;
+  reach_t                       alt_second_reach;
 
   // RAM write, one cycle behind the push
-  logic                                                     write_r;
-  logic            [          ADDR_W-1:0]                   write_addr_r;
+  logic                         write_r;
+  logic           [ ADDR_W-1:0] write_addr_r;
 
   // RAM read
-  etq_instr_t                                               ram_rdata;
-  slot_t                                                    read_slot;
-  reach_t                                                   read_reach;
-  logic            [           POS_W-1:0]                   read_target;
-  logic            [           POS_W-1:0]                   read_target_next;
-  logic                                                     main_room;
-  logic                                                     alt_room;
-  logic                                                     main_fetchable;
-  logic                                                     alt_fetchable;
-  logic                                                     want_main;
-  logic                                                     want_alt;
-  logic                                                     read;
-  logic            [           POS_W-1:0]                   read_position;
-  logic                                                     read_written;
-  logic                                                     forward;
-  logic                                                     forward_r;
+  etq_instr_t                   ram_rdata;
+  slot_t                        read_slot;
+  reach_t                       read_reach;
+  logic           [  POS_W-1:0] read_target;
+  logic           [  POS_W-1:0] read_target_next;
+  logic                         main_room;
+  logic                         alt_room;
+  logic                         main_fetchable;
+  logic                         alt_fetchable;
+  logic                         want_main;
+  logic                         want_alt;
+  logic                         read;
+  logic           [  POS_W-1:0] read_position;
+  logic                         read_written;
+  logic                         forward;
+  logic                         forward_r;
 
   // Issue
-  logic                                                     flush;
-  logic                                                     issue;
-  logic                                                     accept;
-  logic                                                     bypass;
-  logic                                                     insert;
-  logic                                                     wait_start;
+  logic                         flush;
+  logic                         issue;
+  logic                         accept;
+  logic                         bypass;
+  logic                         insert;
+  logic                         wait_start;
 
-  // Pending commands
-  logic            [   PENDING_DEPTH-1:0]                   pending_valid_r;
-  logic            [   PENDING_DEPTH-1:0]                   pending_valid_nxt;
-  entry_t                                                   pending_r         [PENDING_DEPTH];
-  logic            [   PENDING_DEPTH-1:0]                   hit;
-  logic            [   PENDING_DEPTH-1:0]                   free;
-  logic                                                     pending_full;
-  etq_cmd_t                                                 cmd_r             [        KINDS];
-  etq_cmd_t                                                 cmd_nxt           [        KINDS];
-  etq_window_cmd_t                                          window_nxt;
-  logic            [SAMPLES_PER_WORD-1:0]                   window_start_r;
-  logic            [           TAG_W-1:0]                   window_word_r;
-  logic            [SAMPLES_PER_WORD-1:0][WINDOW_LEN_W-1:0] window_len_r;
-  logic            [       MAX_TONES-1:0]                   wait_mask_r;
-  logic            [       MAX_TONES-1:0]                   wait_mask_nxt;
+  etq_seq_entry_t               issued;
+  logic                         pending_full;
 
-  logic                                                     late_r;
-  logic                                                     illegal_r;
+  logic                         late_r;
+  logic                         illegal_r;
 
   // Select the continuation on the outcome cycle
-  assign resume = waiting_r && i_outcome.valid;
+  assign resume  = waiting_r && i_outcome.valid;
   assign blocked = waiting_r && !i_outcome.valid;
   assign use_alt = DRIVE && resume && i_outcome.taken && !i_outcome.timeout && skipping_r;
 
   // Decide issue for both buffers ahead of the outcome, so the outcome only selects
-  assign pending_full = &pending_valid_r;
-
   always_comb begin
     front_slot[MAIN]  = main_slot_r[0];
     front_slot[ALT]   = alt_slot_r[0];
@@ -330,20 +290,21 @@ module etq_seq_queue
     front_count[MAIN] = main_count_r;
     front_count[ALT]  = alt_count_r;
     for (int b = 0; b < BUFFERS; b++) begin
+      front_key[b].kind = front_slot[b].kind;
+      front_key[b].tag = front_reach[b].late ? i_word_lead[TAG_BITS-1:0] :
+          front_slot[b].word[TAG_BITS-1:0];
+      front_key[b].offset = front_slot[b].offset;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BUFFERS; b++) begin
       front[b].ready = (front_count[b] != '0) && front_reach[b].due && !pending_full;
       front[b].legal = |front_slot[b].kind;
+      front[b].duplicate = duplicate[b];
       front[b].wait_kind = front_slot[b].kind[KIND_WAIT];
       front[b].reach = front_reach[b];
-      front[b].tag = front_reach[b].late ? i_word_lead[TAG_BITS-1:0] :
-          front_slot[b].word[TAG_BITS-1:0];
-
-      // Drop a second command of one kind for one word, or for one sample for windows
-      front[b].duplicate = 1'b0;
-      for (int i = 0; i < PENDING_DEPTH; i++) begin
-        front[b].duplicate = front[b].duplicate || (pending_valid_r[i] &&
-            (|(pending_r[i].kind & front_slot[b].kind)) && (pending_r[i].tag == front[b].tag) &&
-            (!front_slot[b].kind[KIND_WINDOW] || (pending_r[i].offset == front_slot[b].offset)));
-      end
+      front[b].tag = front_key[b].tag;
     end
   end
 
@@ -533,68 +494,6 @@ module etq_seq_queue
     end
   end
 
-  // Load commands due next cycle and retire their entries
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    free  = '0;
-    for (int i = 0; i < PENDING_DEPTH; i++) begin
-      hit[i] = pending_valid_r[i] && i_dispatch_enable &&
-          (pending_r[i].tag == i_word_lead[TAG_BITS-1:0]);
-      if (!pending_valid_r[i] && !found) begin
-        free[i] = 1'b1;
-        found   = 1'b1;
-      end
-    end
-    for (int i = 0; i < PENDING_DEPTH; i++) begin
-      pending_valid_nxt[i] = !i_stop && ((pending_valid_r[i] && !hit[i]) || (insert && free[i]));
-    end
-  end
-
-  always_comb begin
-    wait_mask_nxt = '0;
-    for (int k = 0; k < KINDS; k++) begin
-      cmd_nxt[k] = '0;
-      for (int i = 0; i < PENDING_DEPTH; i++) begin
-        if (hit[i] && pending_r[i].kind[k] && (k != KIND_WINDOW)) begin
-          cmd_nxt[k].valid  = 1'b1;
-          cmd_nxt[k].offset = cmd_nxt[k].offset | pending_r[i].offset;
-          cmd_nxt[k].arg    = cmd_nxt[k].arg | pending_r[i].arg;
-          if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | pending_r[i].tone_mask;
-        end
-      end
-      if (bypass && live_slot[0].kind[k] && (k != KIND_WINDOW)) begin
-        cmd_nxt[k].valid  = 1'b1;
-        cmd_nxt[k].offset = cmd_nxt[k].offset | live_slot[0].offset;
-        cmd_nxt[k].arg    = cmd_nxt[k].arg | live_slot[0].arg;
-        if (k == KIND_WAIT) wait_mask_nxt = wait_mask_nxt | live_slot[0].tone_mask;
-      end
-      if (cmd_nxt[k].valid) cmd_nxt[k].word = i_word_lead[TAG_W-1:0];
-      if (i_stop) cmd_nxt[k] = '0;
-    end
-  end
-
-  // Gather the window starts of one word, one lane per offset
-  always_comb begin
-    window_nxt = '0;
-    if (!DRIVE) begin
-      for (int o = 0; o < SAMPLES_PER_WORD; o++) begin
-        for (int i = 0; i < PENDING_DEPTH; i++) begin
-          if (hit[i] && pending_r[i].kind[KIND_WINDOW] && (int'(pending_r[i].offset) == o)) begin
-            window_nxt.start[o]  = 1'b1;
-            window_nxt.len_m1[o] = window_nxt.len_m1[o] | pending_r[i].arg[WINDOW_LEN_W-1:0];
-          end
-        end
-        if (bypass && live_slot[0].kind[KIND_WINDOW] && (int'(live_slot[0].offset) == o)) begin
-          window_nxt.start[o]  = 1'b1;
-          window_nxt.len_m1[o] = window_nxt.len_m1[o] | live_slot[0].arg[WINDOW_LEN_W-1:0];
-        end
-      end
-      window_nxt.word = i_word_lead;
-      if (i_stop) window_nxt.start = '0;
-    end
-  end
-
   // Register the control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -616,11 +515,8 @@ module etq_seq_queue
       skipping_r      <= 1'b0;
       write_r         <= 1'b0;
       forward_r       <= 1'b0;
-      pending_valid_r <= '0;
       late_r          <= 1'b0;
       illegal_r       <= 1'b0;
-      for (int k = 0; k < KINDS; k++) cmd_r[k] <= '0;
-      window_start_r <= '0;
     end else begin
       tail_r          <= tail_nxt;
       head_r          <= head_nxt;
@@ -640,31 +536,16 @@ module etq_seq_queue
       skipping_r      <= skipping_nxt;
       write_r         <= push;
       forward_r       <= forward;
-      pending_valid_r <= pending_valid_nxt;
       late_r          <= issue && live.legal && live.reach.late;
       illegal_r       <= issue && (!live.legal || live.duplicate);
-      for (int k = 0; k < KINDS; k++) cmd_r[k] <= cmd_nxt[k];
-      window_start_r <= window_nxt.start;
     end
   end
 
-  // Register the buffered data, which the counts and valid bits qualify
+  // Register the buffered data, which the counts qualify
   always_ff @(posedge i_clk) begin
-    main_slot_r <= main_slot_nxt;
-    alt_slot_r <= alt_slot_nxt;
-    wait_mask_r <= wait_mask_nxt;
-    window_word_r <= window_nxt.word;
-    window_len_r <= window_nxt.len_m1;
+    main_slot_r  <= main_slot_nxt;
+    alt_slot_r   <= alt_slot_nxt;
     write_addr_r <= tail_r[ADDR_W-1:0];
-    for (int i = 0; i < PENDING_DEPTH; i++) begin
-      if (insert && free[i]) begin
-        pending_r[i].kind      <= live_slot[0].kind;
-        pending_r[i].tag       <= live.tag;
-        pending_r[i].offset    <= live_slot[0].offset;
-        pending_r[i].tone_mask <= live_slot[0].tone_mask;
-        pending_r[i].arg       <= live_slot[0].arg;
-      end
-    end
   end
 
   etq_ram_1r1w #(
@@ -680,34 +561,35 @@ module etq_seq_queue
       .o_rdata(ram_rdata)
   );
 
-  // Drive the commands, never in the stop cycle
+  // Place the issued instruction in the pending list, or send it on at once
   always_comb begin
-    o_play_cmd          = cmd_r[KIND_PLAY];
-    o_window_cmd.word   = window_word_r;
-    o_window_cmd.len_m1 = window_len_r;
-    o_freq_cmd          = cmd_r[KIND_FREQ];
-    o_phase_cmd         = cmd_r[KIND_PHASE];
-    o_play_cmd.valid    = cmd_r[KIND_PLAY].valid && !i_stop;
-    o_window_cmd.start  = i_stop ? '0 : window_start_r;
-    o_freq_cmd.valid    = cmd_r[KIND_FREQ].valid && !i_stop;
-    o_phase_cmd.valid   = cmd_r[KIND_PHASE].valid && !i_stop;
+    issued.kind      = live_slot[0].kind;
+    issued.tag       = live.tag;
+    issued.offset    = live_slot[0].offset;
+    issued.tone_mask = live_slot[0].tone_mask;
+    issued.arg       = live_slot[0].arg;
   end
 
-  // Reserved argument bits are ignored
-  // verilator lint_off UNUSEDSIGNAL
-  etq_wait_arg_t wait_arg;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always_comb begin
-    wait_arg             = cmd_r[KIND_WAIT].arg;
-    o_wait_cmd.valid     = cmd_r[KIND_WAIT].valid && !i_stop;
-    o_wait_cmd.word      = cmd_r[KIND_WAIT].word;
-    o_wait_cmd.offset    = cmd_r[KIND_WAIT].offset;
-    o_wait_cmd.tone_mask = wait_mask_r;
-    o_wait_cmd.first     = wait_arg.first;
-    o_wait_cmd.last      = wait_arg.last;
-    o_wait_cmd.timeout   = wait_arg.timeout;
-  end
+  etq_seq_dispatch #(
+      .DRIVE(DRIVE)
+  ) u_dispatch (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_dispatch_enable(i_dispatch_enable),
+      .i_stop           (i_stop),
+      .i_word_lead      (i_word_lead),
+      .i_front          (front_key),
+      .o_duplicate      (duplicate),
+      .o_full           (pending_full),
+      .i_insert         (insert),
+      .i_bypass         (bypass),
+      .i_entry          (issued),
+      .o_play_cmd       (o_play_cmd),
+      .o_window_cmd     (o_window_cmd),
+      .o_freq_cmd       (o_freq_cmd),
+      .o_phase_cmd      (o_phase_cmd),
+      .o_wait_cmd       (o_wait_cmd)
+  );
 
   assign o_late    = late_r;
   assign o_illegal = illegal_r;
@@ -738,48 +620,6 @@ module etq_seq_queue
     !(write_r && read && !forward && (read_position[ADDR_W-1:0] == write_addr_r)));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !forward || (read_position == tail_r - 1'b1));
-
-  // Keep every pending entry between the dispatched word and the last one due, so no tag
-  // is dispatched a second time around
-  for (genvar i = 0; i < PENDING_DEPTH; i++) begin : g_pending_check
-    logic [TAG_BITS-1:0] words_ahead;
-    assign words_ahead = pending_r[i].tag - i_word_lead[TAG_BITS-1:0];
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pending_valid_r[i] || (int'(words_ahead) < PENDING_DEPTH));
-  end
-
-  // Check one command per bus and word, one window start per sample, none from the stop
-  // cycle on
-  for (genvar k = 0; k < KINDS; k++) begin : g_bus_check
-    if (k != KIND_WINDOW) begin : g_kind
-      logic [PENDING_DEPTH:0] source;
-      always_comb begin
-        for (int i = 0; i < PENDING_DEPTH; i++) source[i] = hit[i] && pending_r[i].kind[k];
-        source[PENDING_DEPTH] = bypass && live_slot[0].kind[k];
-      end
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !cmd_r[k].valid || i_stop || i_dispatch_enable);
-    end
-  end
-
-  for (genvar o = 0; o < SAMPLES_PER_WORD; o++) begin : g_window_check
-    logic [PENDING_DEPTH:0] source;
-    always_comb begin
-      for (int i = 0; i < PENDING_DEPTH; i++) begin
-        source[i] = hit[i] && pending_r[i].kind[KIND_WINDOW] && (int'(pending_r[i].offset) == o);
-      end
-      source[PENDING_DEPTH] = bypass && live_slot[0].kind[KIND_WINDOW] &&
-          (int'(live_slot[0].offset) == o);
-    end
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(source));
-  end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (window_start_r == '0) || i_stop || i_dispatch_enable);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_play_cmd.valid || (o_window_cmd.start != '0) || o_freq_cmd.valid || o_phase_cmd.valid ||
-      o_wait_cmd.valid) || i_dispatch_enable);
 
   // Check the wait and the outcome
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_outcome.valid || waiting_r);
