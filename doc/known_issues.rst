@@ -86,10 +86,13 @@ Weaknesses
        identical instructions of which one is dropped can be told apart only
        by LATE. The arm rules accept, for a commit inside a decision's span,
        any outcome that some choice of old and new entries gives.
-       ``top_table_commit_*`` runs 57 decisions, each on its own entry, and
-       commits the entry's new version from 8 cycles before to 48 cycles
-       after the acceptance of the decision's satisfying ADC word, one offset
-       per decision. The model leaves a commit inside the span open, so the
+       ``top_table_commit_*`` runs two sweeps of 57 decisions, each decision
+       on its own entry, and commits the entry's new version from 8 cycles
+       before to 48 cycles after the acceptance of the decision's satisfying
+       ADC word, one offset per decision. The first sweep changes either the
+       match or the action of an entry, and the second changes both, so an
+       evaluation that took the match of the matching version and the action
+       of the other would start a pulse that neither version starts. The model leaves a commit inside the span open, so the
        test asks it for the commit at each end of the span and takes the
        outcome that the DAC shows. On a copy whose branch unit decided on a
        table 40 cycles old, ``a_outcome_kind`` and ``a_start`` of the arm
@@ -97,12 +100,6 @@ Weaknesses
        cycles old failed only on the commit accepted in the ADC word's own
        cycle. One a cycle old passed, as the specification allows, because
        the design sees commits accepted up to 14 cycles after the ADC word.
-   * - Table entry never seen mixed
-     - Each decision of ``top_table_commit_*`` changes either the match or
-       the action of its entry, never both, so an evaluation that took the
-       match of one version and the action of the other would look like one
-       of the two versions. The branch unit bench's ``table_change`` covers a
-       mix of fields at unit level.
    * - Unit bench agents
      - The boxcar, readout line, result path and result stream benches drive
        all inputs of their unit from one driver, and every unit bench feeds

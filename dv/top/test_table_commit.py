@@ -22,6 +22,8 @@ SHADOW_LEAD = 50
 TIMEOUT_MARGIN = 10
 FIRST_ENTRY = 1
 KINDS = ("wave", "channel", "taken_to_not", "not_to_taken")
+# Kinds whose commit changes both the match and the action of an entry
+BOTH_KINDS = ("taken_to_not_wave", "not_to_taken_wave", "taken_to_not_channel", "not_to_taken_channel")
 # Words of each feedback pulse that tell the old entry from the new
 PULSE_WORDS = 4
 
@@ -67,7 +69,15 @@ def entry_pair(kind, tone, state, channel, rng):
         return Entry(bit, match, ((channel, wave),)), Entry(bit, miss, ((channel, wave),))
     if kind == "not_to_taken":
         return Entry(bit, miss, ((channel, wave),)), Entry(bit, match, ((channel, wave),))
-    raise ValueError(kind)
+    if kind in ("taken_to_not_wave", "not_to_taken_wave"):
+        other = ((channel, (wave + 1 + int(rng.integers(3))) % 4),)
+    elif kind in ("taken_to_not_channel", "not_to_taken_channel"):
+        other = (((channel + 1 + int(rng.integers(N - 1))) % N, wave),)
+    else:
+        raise ValueError(kind)
+    if kind.startswith("taken_to_not"):
+        return Entry(bit, match, ((channel, wave),)), Entry(bit, miss, other)
+    return Entry(bit, miss, ((channel, wave),)), Entry(bit, match, other)
 
 
 def shadow_writes(entry):
@@ -78,7 +88,7 @@ def shadow_writes(entry):
     return writes[:-1]
 
 
-def plan(seed, offsets):
+def plan(seed, offsets, kinds=KINDS):
     """One decision per offset, each on its own entry, tone rotation and arm channel."""
     bench = Bench(BUILD, seed, table=False)
     rng = bench.rng
@@ -89,7 +99,7 @@ def plan(seed, offsets):
         tone = index % BUILD.n_tones
         channel = index % N
         entry = FIRST_ENTRY + index
-        kind = KINDS[index % len(KINDS)]
+        kind = kinds[index % len(kinds)]
         state = int(rng.integers(2))
         length = int(rng.integers(8, 41))
         close = 8 * close_word + int(rng.integers(8))
@@ -231,8 +241,8 @@ def dac_agrees_models(first, second, channels, cycles):
     return True
 
 
-async def run_sweep(sequence, name, seed, offsets):
-    bench, decisions = plan(seed, offsets)
+async def run_sweep(sequence, name, seed, offsets, kinds=KINDS):
+    bench, decisions = plan(seed, offsets, kinds)
     for d in decisions:
         bench.at(d.close_word - SHADOW_LEAD, commit_action(d))
     adc = bench.adc()
@@ -303,3 +313,19 @@ class commit_sweep(TopTest):
     decision must show an entry that the model allows, and both must be seen."""
 
     sequence = CommitSweepSequence
+
+
+class MatchAndActionSweepSequence(TopSequence):
+    async def body(self):
+        await run_sweep(self, "match_and_action_sweep", 703, range(-8, rm.TABLE_COMMIT_WORDS + 17),
+                        BOTH_KINDS)
+
+
+@pyuvm.test()
+class match_and_action_sweep(TopTest):
+    """The sweep of commit_sweep with commits that change both the match and the action of
+    the entry. A taken entry becomes not taken with another waveform or channel, or the
+    reverse, so an evaluation that took the match of the matching version and the action
+    of the other starts a pulse that neither version starts and fails the decision."""
+
+    sequence = MatchAndActionSweepSequence
