@@ -9,6 +9,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Timer
 from pyuvm import uvm_sequence, uvm_test
 
+# Import system_env first, because it puts the top-level testbench on the path
 from system_env import DecoderEnv, SequencerEnv, decoder_view, sequencer_view  # isort: skip
 from dec.tb.regs import flag_names
 from dec.tb.stimulus import Schedule, Tones, pack_record
