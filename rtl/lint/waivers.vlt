@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*etq_regs.sv" -match "Bits of signal are not 
 
 // Decoder package constants serve both builds, every unit and the testbench
 lint_off -rule UNUSEDPARAM -file "*etq_dec_pkg.sv"
+// The decoder register port ignores AXI4-Lite protection and WSTRB, as the sequencer's does
+lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_awprot'"
+lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_arprot'"
+lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_wstrb'"
