@@ -131,6 +131,7 @@ module etq_dec_rounds
   logic   [          N_ANC-1:0]                      prev_r;
   logic   [    ROUND_SLOTS-1:0]                      started_r;
   logic   [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0] timer_r;
+  logic                                              expired_r;
 
   // Classified records
   class_t [          N_ANC-1:0][                1:0] class_r;
@@ -150,7 +151,8 @@ module etq_dec_rounds
   logic   [          N_ANC-1:0]                      completed;
   logic   [    ROUND_SLOTS-1:0]                      start;
   logic                                              expire;
-  logic                                              all_in;
+  logic   [          N_ANC-1:0][                1:0] window;
+  logic   [                1:0]                      all_in;
   logic                                              advance;
   logic                                              rounds_over;
 
@@ -254,10 +256,25 @@ module etq_dec_rounds
   end
 
   // Complete R0 in the cycle its last bit is placed, or fill it at its timeout. The next
-  // records are then judged against the new R0, so the AND is not registered.
-  assign all_in = &have_upd[0];
-  assign expire = i_running && timeout_on_r && started_r[0] && timer_r[0] == '0;
-  assign advance = i_running && (all_in || expire);
+  // records are then judged against the new R0, so the AND is not registered. An ancilla's
+  // bits are in for a prefix of the rounds, so any record placed fills R0, and the AND is
+  // formed for both values of R0 ahead of the advance. The timer compare is registered,
+  // which fills one cycle later.
+  for (genvar a = 0; a < N_ANC; a++) begin : g_window
+    assign window[a][0] = class_r[a][0].kind == KIND_WINDOW;
+    assign window[a][1] = class_r[a][1].kind == KIND_WINDOW;
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_all_in
+    logic [N_ANC-1:0] in_r0;
+    for (genvar a = 0; a < N_ANC; a++) begin : g_ancilla
+      assign in_r0[a] = have_r[0][a] || window[a][h];
+    end
+    assign all_in[h] = &in_r0;
+  end
+
+  assign expire = i_running && timeout_on_r && expired_r;
+  assign advance = i_running && ((advanced_r ? all_in[1] : all_in[0]) || expire);
   assign fill = {N_ANC{expire}} & ~have_upd[0];
   assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
   assign rounds_over = advance && bounded_r && remaining_r == ROUND_W'(1);
@@ -276,8 +293,10 @@ module etq_dec_rounds
       prev_r          <= '0;
       started_r       <= '0;
       timer_r         <= '0;
+      expired_r       <= 1'b0;
     end else begin
       advanced_r <= advance;
+      expired_r  <= advance ? started_r[1] && timer_r[1] == '0 : started_r[0] && timer_r[0] == '0;
       if (advance) begin
         r0_r            <= r0_inc_r;
         r0_inc_r        <= r0_inc_r + 1'b1;
@@ -517,6 +536,11 @@ module etq_dec_rounds
     )) == $past(
         have_r[j]
     ));
+
+    if (j > 0) begin : g_prefix
+      a_bits_in_prefix :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) (have_r[j] & ~have_r[j-1]) == '0);
+    end
 
     a_missing_bits_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (bits_r[j] & ~have_r[j]) == '0);
