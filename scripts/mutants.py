@@ -23,6 +23,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.rst"
 BUILD = ROOT / "build" / "mut"
 SEED = "20261220"
 MAX_WAIVERS = 2
+TIMEOUT = 480
 COLUMNS = ("ID", "Class", "Unit", "File", "Line", "Comment above", "Old text", "New text", "Operator",
            "Test", "Result", "Waiver")
 CODE = ("Old text", "New text")
@@ -73,11 +74,11 @@ def depth_of(text):
     return sum(char in "([{" for char in text) - sum(char in ")]}" for char in text)
 
 
-def closing_paren(text, start):
+def closing_paren(text):
     depth = 0
-    for index in range(start, len(text)):
-        depth += (text[index] == "(") - (text[index] == ")")
-        if text[index] == ")" and depth == 0:
+    for index, char in enumerate(text):
+        depth += (char == "(") - (char == ")")
+        if char == ")" and depth == 0:
             return index
     return None
 
@@ -105,12 +106,9 @@ def right_side(code, start):
     depth = 0
     for index in range(start, len(code)):
         depth += (code[index] in "([{") - (code[index] in ")]}")
-        if depth or code[index] != "=":
-            continue
-        before, after = code[index - 1:index], code[index + 1:index + 2]
-        if after == "=" or before in "=!>" or code[index - 2:index] == "<<":
-            continue
-        return [(index + 1, len(code))]
+        if depth == 0 and code[index] == "=" and code[index + 1:index + 2] != "=" \
+                and code[index - 1:index] not in "=!>" and code[index - 2:index] != "<<":
+            return [(index + 1, len(code))]
     return []
 
 
@@ -118,16 +116,15 @@ def scan_file(path):
     """Lines that hold logic, each with the spans an operator may change"""
     unit, checks, klass, test, *sections = UNITS[path.name]
     lines = path.read_text().splitlines()
-    for marker in [m for m, _, _ in sections] + ([checks] if checks else []):
+    markers = {marker: (kind, name) for marker, kind, name in sections}
+    for marker in list(markers) + ([checks] if checks else []):
         if sum(line.strip() == marker for line in lines) != 1:
             fail(f"{path.name}: section comment '{marker}' is not found exactly once")
-    section = {marker: (klass, test) for marker, klass, test in sections}
-    ifdefs, in_checks, skipping, depth, open_kind = [], False, False, 0, None
-    found = []
+    found, ifdefs, in_checks, skipping, depth, open_kind = [], [], False, False, 0, None
     for number, raw in enumerate(lines, start=1):
         stripped = raw.strip()
-        klass, test = section.get(stripped, (klass, test))
-        in_checks = in_checks or (checks is not None and stripped == checks)
+        klass, test = markers.get(stripped, (klass, test))
+        in_checks = in_checks or stripped == checks
 
         # Leave out code under `ifdef, since no simulation defines a macro
         if stripped.startswith(("`ifdef", "`ifndef")):
@@ -140,11 +137,9 @@ def scan_file(path):
             continue
         code = raw.split("//", 1)[0].rstrip()
         body = code.strip()
-        if not body:
-            continue
         if body.startswith("endmodule"):
             in_checks = False
-        if in_checks or body.startswith("endmodule"):
+        if not body or in_checks or body.startswith("endmodule"):
             continue
 
         # Skip assertions and declarations to their end
@@ -152,7 +147,7 @@ def scan_file(path):
             depth = depth_of(body) + (depth if skipping else 0)
             skipping = depth > 0 or not body.endswith(";")
             continue
-        if "$error" in body or "$fatal" in body or "$display" in body or re.search(r"\bbegin\s*:\s*\w+", body):
+        if re.search(r"\$(error|fatal|display)|\bbegin\s*:\s*\w+", body):
             open_kind = None
             continue
 
@@ -162,7 +157,7 @@ def scan_file(path):
         if fresh:
             open_kind, depth, indent = "cond", 1, code.index("(", indent) + 1
         if open_kind == "cond":
-            close = closing_paren("(" * depth + code[indent:], 0)
+            close = closing_paren("(" * depth + code[indent:])
             if close is None:
                 spans.append((indent, len(code)))
                 depth += depth_of(code[indent:])
@@ -178,8 +173,8 @@ def scan_file(path):
             depth += depth_of(body)
             open_kind = None if depth <= 0 and body.endswith(";") else open_kind
         elif CASE.match(body):
-            close = closing_paren(code, code.index("("))
-            spans += [(code.index("(") + 1, close)] if close else []
+            close = closing_paren(code[code.index("("):])
+            spans += [(code.index("(") + 1, code.index("(") + close)] if close else []
         elif not DECLARATION.match(code):
             returned = re.search(r"\breturn ", code)
             spans += [(returned.end(), len(code))] if returned else right_side(code, indent)
@@ -208,21 +203,15 @@ def swap(pattern, table):
 
 
 def invert(code, allowed, cand):
+    """Negate the if condition or the condition before the first ?, whichever comes first"""
     places = [cand["condition"]] if cand["condition"] else []
     question = next((i for i, char in enumerate(code) if char == "?" and allowed[i]), None)
     if question is not None:
-        span_start = max((a for a, b in cand["spans"] if a <= question < b), default=None)
-        depth, index = 0, question - 1
-        while span_start is not None and index >= span_start:
-            if code[index] in ")]}":
-                depth += 1
-            elif code[index] in "([{" and depth:
-                depth -= 1
-            elif code[index] in "([{," and not depth:
-                break
+        start, index, depth = max(a for a, b in cand["spans"] if a <= question < b), question - 1, 0
+        while index >= start and not (code[index] in "([{," and not depth):
+            depth += (code[index] in ")]}") - (code[index] in "([{")
             index -= 1
-        if span_start is not None:
-            places.append((index + 1, question))
+        places.append((index + 1, question))
     if not places:
         return None
     a, b = min(places)
@@ -310,7 +299,6 @@ def read_table():
     head, _, body = text.partition(":header:")
     if "The draw used" not in head:
         fail("the table lacks its draw note")
-    title = head[:head.index("The draw used")]
     lines = body.splitlines(keepends=True)[1:]
     end = next((i for i, line in enumerate(lines) if line.strip() and not line.startswith("   ")), len(lines))
     data = [line[3:] for line in lines[:end] if line.strip() and not line.strip().startswith(":")]
@@ -318,11 +306,10 @@ def read_table():
     for values in csv.reader(io.StringIO("".join(data)), skipinitialspace=True):
         if len(values) != len(COLUMNS):
             fail(f"table row {values[:1]} has {len(values)} fields, expected {len(COLUMNS)}")
-        rows.append(dict(zip(COLUMNS, values)))
-        for name in CODE:
-            rows[-1][name] = rows[-1][name].removeprefix("``").removesuffix("``")
+        row = dict(zip(COLUMNS, values))
+        rows.append(row | {name: row[name].removeprefix("``").removesuffix("``") for name in CODE})
     notes = [(int(u), int(t), d) for u, t, d in NOTE.findall(head)]
-    return title, notes, rows, "".join(lines[end:])
+    return head[:head.index("The draw used")], notes, rows, "".join(lines[end:])
 
 
 def write_table(title, notes, rows, trailer):
@@ -413,18 +400,17 @@ def copy_tree(source, target):
 
 def locate(lines, row):
     """Index of the row's line, matched by its text and the comment above it, or None"""
-    old = normalize(row["Old text"])
+    old, recorded = normalize(row["Old text"]), int(row["Line"]) - 1
     matches = [i for i, line in enumerate(lines) if normalize(line) == old]
-    if row["Comment above"]:
-        in_step = [i for i in matches if step_of(lines, i) == row["Comment above"]]
-        if len(in_step) == 1 or int(row["Line"]) - 1 in in_step:
-            return in_step[0] if len(in_step) == 1 else int(row["Line"]) - 1
-        if in_step:
-            return None
+    in_step = [i for i in matches if row["Comment above"] and step_of(lines, i) == row["Comment above"]]
+    if len(in_step) == 1:
+        return in_step[0]
+    if in_step:
+        return recorded if recorded in in_step else None
     return matches[0] if len(matches) == 1 else None
 
 
-def judge(tree, row, test, timeout):
+def judge(tree, row, test):
     """Plant a row's fault in a fresh copy, or none for a baseline, run its test and judge it"""
     copy, line = BUILD / (row["ID"] if row else f"base_{test}"), None
     copy_tree(tree, copy)
@@ -445,11 +431,11 @@ def judge(tree, row, test, timeout):
                                  "--build", str(build.parent)], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         try:
-            code = proc.wait(timeout=timeout)
+            code = proc.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return "invalid", f"wall-clock time-out after {timeout} s", time.time() - start, line
+            return "invalid", f"wall-clock time-out after {TIMEOUT} s", time.time() - start, line
     seconds = time.time() - start
 
     # Judge the run by its results file, then by the simulator's exit status
@@ -489,14 +475,14 @@ def command_run(args):
         if not (tree / row["File"]).exists():
             fail(f"{row['ID']}: {row['File']} does not exist")
     print(f"mutants: {len(chosen)} mutants and {len(tests)} unmutated baselines on {args.jobs} jobs, "
-          f"{args.timeout} s wall-clock limit each", flush=True)
+          f"{TIMEOUT} s wall-clock limit each", flush=True)
 
-    # Start the longest test first, baselines ahead of their mutants
-    jobs = sorted([(None, test) for test in tests], key=lambda job: job[1] != "top_random_small")
-    jobs += sorted([(row, row["Test"]) for row in chosen], key=lambda job: job[1] != "top_random_small")
+    # Start the baselines ahead of the mutants, and the longest test first
+    jobs = sorted([(None, test) for test in tests] + [(row, row["Test"]) for row in chosen],
+                  key=lambda job: (job[0] is not None, job[1] != "top_random_small"))
     base, outcome, job_seconds = {}, {}, 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(judge, tree, row, test, args.timeout): (row, test) for row, test in jobs}
+        futures = {pool.submit(judge, tree, row, test): (row, test) for row, test in jobs}
         for future in concurrent.futures.as_completed(futures):
             (row, test), result = futures[future], future.result()
             job_seconds += result[2]
@@ -505,7 +491,7 @@ def command_run(args):
                 state = "pass" if result[0] == "survived" else f"FAIL ({result[1]})"
                 print(f"  baseline  {test:24s} {state}, {result[2]:.0f} s", flush=True)
                 continue
-            outcome[row["ID"]] = list(result)
+            outcome[row["ID"]] = result
             verdict = result[0] + (" waived" if result[0] == "survived" and row["Waiver"].strip() else "")
             print(f"  {verdict:15s} {row['ID']} {row['Class']:8s} {row['File']}:{result[3] or row['Line']:<5} "
                   f"{test:22s} {result[2]:4.0f} s{f' ({result[1]})' if result[1] else ''}", flush=True)
@@ -518,23 +504,23 @@ def command_run(args):
             status = 1
     for row in chosen:
         if base[row["Test"]][0] != "survived":
-            outcome[row["ID"]][:2] = "invalid", "baseline failed"
+            outcome[row["ID"]] = ("invalid", "baseline failed") + outcome[row["ID"]][2:]
     verdicts = [outcome[row["ID"]][0] for row in chosen]
     print(f"{verdicts.count('killed')} killed, {verdicts.count('survived')} survived, "
           f"{verdicts.count('invalid')} invalid")
     for row in chosen:
-        result = outcome[row["ID"]]
-        if result[0] == "survived" and not row["Waiver"].strip():
+        verdict, reason, _, line = outcome[row["ID"]]
+        waived = verdict == "survived" and row["Waiver"].strip()
+        if verdict == "survived" and not waived:
             print(f"mutants: {row['ID']} survived without a waiver: {row['File']}:{row['Line']} "
                   f"'{row['Old text']}' -> '{row['New text']}' under {row['Test']}")
             status = 1
-        elif result[0] == "invalid":
-            print(f"mutants: {row['ID']} is invalid ({result[1]}), remove the row and draw again")
+        elif verdict == "invalid":
+            print(f"mutants: {row['ID']} is invalid ({reason}), remove the row and draw again")
             status = 1
         if args.record:
-            waived = result[0] == "survived" and row["Waiver"].strip()
-            row["Result"] = "survived, waived" if waived else result[0] + (f" ({result[1]})" if result[1] else "")
-            row["Line"] = str(result[3] or row["Line"])
+            row["Result"] = "survived, waived" if waived else verdict + (f" ({reason})" if reason else "")
+            row["Line"] = str(line or row["Line"])
     if args.record:
         write_table(title, notes, rows, trailer)
         print("mutants: results written to the table")
@@ -551,7 +537,6 @@ def main():
     draw.add_argument("--count", type=int, required=True, help="rows to add, half of them control")
     run = sub.add_parser("run", help="run each row on its own copy of the tree")
     run.add_argument("--jobs", type=int, default=os.cpu_count())
-    run.add_argument("--timeout", type=int, default=480, help="wall-clock limit of one run, in seconds")
     run.add_argument("--only", help="regular expression on row IDs")
     run.add_argument("--record", action="store_true", help="write the results into the table")
     args = parser.parse_args()
