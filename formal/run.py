@@ -14,6 +14,7 @@ import time
 from pathlib import Path
 
 FORMAL = Path(__file__).resolve().parent
+TIMEOUT = 420
 
 
 def settings(path):
@@ -45,7 +46,7 @@ def stop_tree(process):
     process.wait()
 
 
-def run_one(path, build, limit):
+def run_one(path, build):
     work, log = build / path.stem, build / f"{path.stem}.log"
     shutil.rmtree(work, ignore_errors=True)
     print(f"formal: {path.stem} started", flush=True)
@@ -54,7 +55,7 @@ def run_one(path, build, limit):
         process = subprocess.Popen(["sby", "-f", path.name, "-d", str(work)], cwd=FORMAL, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            code = process.wait(timeout=limit)
+            code = process.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
             stop_tree(process)
             code = None
@@ -77,7 +78,6 @@ def main():
     parser.add_argument("--build", default=str(FORMAL.parent / "build" / "formal"))
     parser.add_argument("--filter", help="regular expression on proof names")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=420, help="seconds for each proof")
     args = parser.parse_args()
 
     # Check the tools first, because a proof that cannot run fails
@@ -101,9 +101,9 @@ def main():
     # Run the proofs
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    print(f"formal: {len(proofs)} proofs, {args.jobs} at a time, {args.timeout} s each", flush=True)
+    print(f"formal: {len(proofs)} proofs, {args.jobs} at a time, {TIMEOUT} s each", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = sorted(pool.map(lambda proof: run_one(proof, build, args.timeout), proofs))
+        results = sorted(pool.map(lambda proof: run_one(proof, build), proofs))
 
     # Report every proof with its settings and time
     lines = [f"{'proof':28} {'mode':6} {'depth':>5} {'status':12} {'seconds':>7}"]

@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 COVER_FILE = ROOT / "dv" / "coverage" / "etq_cover.sv"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
 
 
@@ -29,18 +30,18 @@ def read_points(path):
     return points
 
 
-def excluded_lines(path, problems):
+def excluded_lines(problems):
     """Lines of each RTL file that the exclusions name, with the kind they exclude.
 
     A text "ANCHOR ... TARGET" names the first line holding TARGET after the first line
     holding ANCHOR, and a plain text names every line that holds it."""
     result, count = defaultdict(set), 0
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not raw.strip() or raw.strip().startswith("#"):
             continue
         parts = [part.strip() for part in raw.split(" | ")]
         if len(parts) != 4 or not all(parts) or not re.fullmatch(r"line|branch:\w+", parts[1]):
-            sys.exit(f"coverage: {path.name} line {number} needs FILE | line or branch:ARM | TEXT | REASON")
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs FILE | line or branch:ARM | TEXT | REASON")
         name, kind, text, _ = parts
         count += 1
         if not (ROOT / name).exists():
@@ -75,9 +76,9 @@ def cover_name(point):
     return scope if scope.endswith(label) else f"{scope}.{label}" if scope else label
 
 
-def report(points, exclusions, out):
+def report(points, out):
     problems = []
-    excluded, count = excluded_lines(exclusions, problems)
+    excluded, count = excluded_lines(problems)
     lines, branches, covers = defaultdict(dict), defaultdict(dict), defaultdict(int)
     for point in points:
         kind, name = point.get("page", "").split("/", 1)[0], rtl_name(point)
@@ -150,7 +151,6 @@ def main():
     parser.add_argument("--runs", required=True, type=Path, help="folder holding one folder per run")
     parser.add_argument("--expect", required=True, type=Path, help="file of the runs whose coverage must be present")
     parser.add_argument("--out", required=True, type=Path, help="folder for the merged data and lists")
-    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
     args = parser.parse_args()
 
     # Merge the runs, every one of which must have left its data
@@ -170,7 +170,7 @@ def main():
     if proc.returncode != 0 or not merged.exists():
         print(proc.stdout + proc.stderr + "coverage: FAIL: merge failed")
         return 1
-    status = report(read_points(merged), args.exclusions, args.out)
+    status = report(read_points(merged), args.out)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print(f"job seconds: {time.time() - start:.0f} (CPU {usage.ru_utime + usage.ru_stime:.0f})")
     return status
