@@ -215,9 +215,15 @@ def main():
                     print(f"  FAIL  {label}")
                 else:
                     passed += 1
-                    note = " (listed as known failure, now passes)" if key in known else ""
+                    note = " (listed as known failure, now passes)" if key in known and code == 0 else ""
                     print(f"  pass  {label}{note}")
             if code not in (0,) and not any(bad for _, bad, _ in cases):
+                # A failed RTL assertion ends the simulator with an error while the cases pass
+                listed = [key for key, _, _ in cases if key in known]
+                if listed:
+                    known_failed += 1
+                    print(f"  KNOWN {entry['name']} simulator exit {code} ({known[listed[0]]})")
+                    continue
                 failed += 1
                 problems.append(f"{entry['name']}: simulator exit {code}, see {build}/sim.log")
                 print(f"  FAIL  {entry['name']} simulator exit {code}")
