@@ -34,32 +34,32 @@ module etq_dec_harness
     output logic                  o_s_axil_rvalid,
     input  logic                  i_s_axil_rready,
     // Result stream inputs, one group per source
-    input  logic [DATA_W-1:0]     s0_tdata,
-    input  logic [KEEP_W-1:0]     s0_tkeep,
+    input  logic [    DATA_W-1:0] s0_tdata,
+    input  logic [    KEEP_W-1:0] s0_tkeep,
     input  logic                  s0_tvalid,
     output logic                  s0_tready,
-    input  logic [DATA_W-1:0]     s1_tdata,
-    input  logic [KEEP_W-1:0]     s1_tkeep,
+    input  logic [    DATA_W-1:0] s1_tdata,
+    input  logic [    KEEP_W-1:0] s1_tkeep,
     input  logic                  s1_tvalid,
     output logic                  s1_tready,
-    input  logic [DATA_W-1:0]     s2_tdata,
-    input  logic [KEEP_W-1:0]     s2_tkeep,
+    input  logic [    DATA_W-1:0] s2_tdata,
+    input  logic [    KEEP_W-1:0] s2_tkeep,
     input  logic                  s2_tvalid,
     output logic                  s2_tready,
-    input  logic [DATA_W-1:0]     s3_tdata,
-    input  logic [KEEP_W-1:0]     s3_tkeep,
+    input  logic [    DATA_W-1:0] s3_tdata,
+    input  logic [    KEEP_W-1:0] s3_tkeep,
     input  logic                  s3_tvalid,
     output logic                  s3_tready,
-    input  logic [DATA_W-1:0]     s4_tdata,
-    input  logic [KEEP_W-1:0]     s4_tkeep,
+    input  logic [    DATA_W-1:0] s4_tdata,
+    input  logic [    KEEP_W-1:0] s4_tkeep,
     input  logic                  s4_tvalid,
     output logic                  s4_tready,
-    input  logic [DATA_W-1:0]     s5_tdata,
-    input  logic [KEEP_W-1:0]     s5_tkeep,
+    input  logic [    DATA_W-1:0] s5_tdata,
+    input  logic [    KEEP_W-1:0] s5_tkeep,
     input  logic                  s5_tvalid,
     output logic                  s5_tready,
-    input  logic [DATA_W-1:0]     s6_tdata,
-    input  logic [KEEP_W-1:0]     s6_tkeep,
+    input  logic [    DATA_W-1:0] s6_tdata,
+    input  logic [    KEEP_W-1:0] s6_tkeep,
     input  logic                  s6_tvalid,
     output logic                  s6_tready,
     // Decoder records
@@ -84,26 +84,32 @@ module etq_dec_harness
   assign all_tkeep[0] = s0_tkeep;
   assign all_tvalid[0] = s0_tvalid;
   assign s0_tready = all_tready[0];
+
   assign all_tdata[1] = s1_tdata;
   assign all_tkeep[1] = s1_tkeep;
   assign all_tvalid[1] = s1_tvalid;
   assign s1_tready = all_tready[1];
+
   assign all_tdata[2] = s2_tdata;
   assign all_tkeep[2] = s2_tkeep;
   assign all_tvalid[2] = s2_tvalid;
   assign s2_tready = all_tready[2];
+
   assign all_tdata[3] = s3_tdata;
   assign all_tkeep[3] = s3_tkeep;
   assign all_tvalid[3] = s3_tvalid;
   assign s3_tready = all_tready[3];
+
   assign all_tdata[4] = s4_tdata;
   assign all_tkeep[4] = s4_tkeep;
   assign all_tvalid[4] = s4_tvalid;
   assign s4_tready = all_tready[4];
+
   assign all_tdata[5] = s5_tdata;
   assign all_tkeep[5] = s5_tkeep;
   assign all_tvalid[5] = s5_tvalid;
   assign s5_tready = all_tready[5];
+
   assign all_tdata[6] = s6_tdata;
   assign all_tkeep[6] = s6_tkeep;
   assign all_tvalid[6] = s6_tvalid;

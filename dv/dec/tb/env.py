@@ -242,6 +242,9 @@ class DecEnv(uvm_env):
             self.register_verdict.fail(f"{label}: {len(reads)} reads seen of {len(addrs)} made")
         before = len(self.register_verdict.failures)
         check_reads(reads, self.register_verdict)
+        irq = value_of(self.dut.o_irq)
+        if irq != self.model.irq():
+            self.register_verdict.fail(f"{label}: o_irq is {irq}, expected {self.model.irq()}")
         values = ", ".join(f"{name_of(r.addr)} {r.data:#x}" for r in reads if r.data)
         self.log.info(f"registers{' ' + label if label else ''}: {len(reads)} read when quiet,"
                       f" {len(self.register_verdict.failures) - before} mismatches; nonzero: {values}")

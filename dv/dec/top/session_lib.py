@@ -34,6 +34,7 @@ async def run_session(env, qmap, session, rng, timing=None, round_timeout=0, dec
         await env.write_many(qmap.writes())
     start, number = await env.start_session()
     offset = start + START_MARGIN + int(rng.integers(0, 4))
+    env.sources.monitor.watch(schedule.data_keys)
     env.play(schedule, offset)
     item = await env.wait_end(number)
     end = None if item is None else item.value
