@@ -32,6 +32,7 @@ CODE = ("Old text", "New text")
 # test of its lines. Further sections start at their comment and set another class and
 # test. A file mapped to None holds no drawable logic.
 SEQ, REGS, PLAYER = "sequencer_small", "top_control_regs_small", "player_random"
+DEC_ENGINE, DEC_TOP, DEC_OUT = "dec_engine_x_small", "dec_error_rates_small", "dec_output_stalls_small"
 UNITS = {
     "etq_top.sv": None,
     "etq_dec_top.sv": None,
@@ -59,6 +60,20 @@ UNITS = {
     "etq_readout_line.sv": ("readout line", None, "datapath", "readout_windows"),
     "etq_ram_1rw.sv": ("ram", None, "datapath", PLAYER),
     "etq_ram_1r1w.sv": ("ram", None, "datapath", SEQ),
+    "etq_dec_intake.sv": ("decoder intake", "// Input rules", "control", DEC_TOP),
+    "etq_dec_rounds.sv": ("decoder rounds", "// Rounds complete in order, one at a time", "control", DEC_TOP),
+    "etq_dec_fifo.sv": ("decoder fifo", "// Occupancy", "control", DEC_TOP),
+    "etq_dec_data.sv": ("decoder data", "// Buffer rules", "datapath", DEC_TOP),
+    "etq_dec_count.sv": ("decoder count", None, "datapath", DEC_TOP),
+    "etq_dec_engine.sv": ("decoder engine", "// Rows are offered until taken", "datapath", DEC_ENGINE,
+                          ("// Load rows while idle, slide after each commit", "control", DEC_ENGINE),
+                          ("// Register the edges of the window as loaded", "datapath", DEC_ENGINE)),
+    "etq_dec_engine_ctrl.sv": ("decoder engine", "// Commit held until taken", "control", DEC_ENGINE),
+    "etq_dec_pe.sv": ("decoder engine", "// Growth saturates at full", "datapath", DEC_ENGINE),
+    "etq_dec_frame.sv": ("decoder frame", "// Track the end record of each session, for the checks", "control",
+                         DEC_OUT),
+    "etq_dec_out.sv": ("decoder output", "// Stream rules", "control", DEC_OUT),
+    "etq_dec_regs.sv": ("decoder registers", "// Control pulses", "control", DEC_OUT),
 }
 
 
