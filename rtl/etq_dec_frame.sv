@@ -55,9 +55,9 @@ module etq_dec_frame
   localparam logic [N_DATA-1:0] SUPPORT_X = N_DATA'(logical_support(D, TYPE_X));
   localparam logic [N_DATA-1:0] SUPPORT_Z = N_DATA'(logical_support(D, TYPE_Z));
 
-  // Cycles spent stopping before the engines count as idle. An engine raises o_busy in the
-  // cycle after it decides to start a decode, so a decision made in the last running cycle
-  // shows only in the first stopping cycle.
+  // Give the engines two stopping cycles before their busy outputs count. A decode started in
+  // the last running cycle shows o_busy from the first stopping cycle, and the second covers an
+  // engine that registers its stop input.
   localparam int STOP_SETTLE = 2;
   localparam int SETTLE_W = $clog2(STOP_SETTLE + 1);
 
@@ -87,9 +87,8 @@ module etq_dec_frame
   logic                                        commit_take;
   logic                                        commit_type;
   logic           [   N_DATA-1:0]              flips;
-  logic           [   ROWS_W-1:0]              rows;
-  logic           [  ROUND_W-1:0]              first_round;
-  logic           [  ROUND_W-1:0]              last_round;
+  logic           [  N_TYPES-1:0][ROUND_W-1:0] last_round;
+  logic           [  N_TYPES-1:0]              logical_flip;
   logic           [  N_TYPES-1:0][ROUND_W-1:0] next_round_r;
   logic           [  N_TYPES-1:0][ N_DATA-1:0] frame_r;
 
@@ -166,14 +165,23 @@ module etq_dec_frame
   assign o_stopping = state_r == SESSION_STOPPING;
   assign o_session = session_r;
 
-  // Select the commit
+  // Find the rounds and logical flip of each type ahead of the selection
   assign flips = i_commit_flips[commit_type];
-  assign rows = i_commit_rows[commit_type];
-  assign first_round = next_round_r[commit_type];
-  assign last_round = first_round + ROUND_W'(rows) - ROUND_W'(1);
+  assign logical_flip[TYPE_X] = ^(i_commit_flips[TYPE_X] & SUPPORT_X);
+  assign logical_flip[TYPE_Z] = ^(i_commit_flips[TYPE_Z] & SUPPORT_Z);
 
   // Count committed rows from the first detector round of each type
   for (genvar t = 0; t < N_TYPES; t++) begin : g_type
+    logic [ROWS_W:0] low_sum;
+    logic [ROUND_W-ROWS_W-1:0] high;
+
+    // Add the rows as a short low sum and a high part incremented ahead of its carry
+    assign low_sum = {1'b0, next_round_r[t][ROWS_W-1:0]} + {1'b0, i_commit_rows[t] - ROWS_W'(1)};
+    assign high = next_round_r[t][ROUND_W-1:ROWS_W];
+    assign last_round[t] = {
+      low_sum[ROWS_W] ? high + (ROUND_W - ROWS_W)'(1) : high, low_sum[ROWS_W-1:0]
+    };
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         next_round_r[t] <= '0;
@@ -197,10 +205,10 @@ module etq_dec_frame
     commit_rec.kind         = REC_KIND_COMMIT;
     commit_rec.stab_type    = commit_type;
     commit_rec.overrun      = i_commit_overrun[commit_type];
-    commit_rec.logical_flip = ^(flips & (commit_type ? SUPPORT_Z : SUPPORT_X));
+    commit_rec.logical_flip = logical_flip[commit_type];
     commit_rec.last         = i_commit_last[commit_type];
-    commit_rec.first_round  = first_round;
-    commit_rec.last_round   = last_round;
+    commit_rec.first_round  = next_round_r[commit_type];
+    commit_rec.last_round   = last_round[commit_type];
     commit_rec.session      = session_r;
     commit_rec.flips        = MAX_DATA'(flips);
   end
@@ -316,6 +324,9 @@ module etq_dec_frame
     ) && $stable(
         i_commit_rows[t]
     ));
+    a_last_round :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_commit_valid[t] |-> last_round[t] == next_round_r[t] + ROUND_W'(i_commit_rows[t]) - 1);
     a_commit_rows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_commit_valid[t] |-> i_commit_rows[t] != '0);
