@@ -131,7 +131,7 @@ module etq_dec_rounds
   logic   [          N_ANC-1:0]                      prev_r;
   logic   [    ROUND_SLOTS-1:0]                      started_r;
   logic   [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0] timer_r;
-  logic                                              expired_r;
+  logic   [    ROUND_SLOTS-1:0]                      expired_r;
 
   // Classified records
   class_t [          N_ANC-1:0][                1:0] class_r;
@@ -258,8 +258,8 @@ module etq_dec_rounds
   // Complete R0 in the cycle its last bit is placed, or fill it at its timeout. The next
   // records are then judged against the new R0, so the AND is not registered. An ancilla's
   // bits are in for a prefix of the rounds, so any record placed fills R0, and the AND is
-  // formed for both values of R0 ahead of the advance. The timer compare is registered,
-  // which fills one cycle later.
+  // formed for both values of R0 ahead of the advance. Each timer keeps its expiry in a
+  // register of its own, set as it steps from one to zero, to keep the compare off this path.
   for (genvar a = 0; a < N_ANC; a++) begin : g_window
     assign window[a][0] = class_r[a][0].kind == KIND_WINDOW;
     assign window[a][1] = class_r[a][1].kind == KIND_WINDOW;
@@ -273,7 +273,7 @@ module etq_dec_rounds
     assign all_in[h] = &in_r0;
   end
 
-  assign expire = i_running && timeout_on_r && expired_r;
+  assign expire = i_running && timeout_on_r && expired_r[0];
   assign advance = i_running && ((advanced_r ? all_in[1] : all_in[0]) || expire);
   assign fill = {N_ANC{expire}} & ~have_upd[0];
   assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
@@ -293,10 +293,9 @@ module etq_dec_rounds
       prev_r          <= '0;
       started_r       <= '0;
       timer_r         <= '0;
-      expired_r       <= 1'b0;
+      expired_r       <= '0;
     end else begin
       advanced_r <= advance;
-      expired_r  <= advance ? started_r[1] && timer_r[1] == '0 : started_r[0] && timer_r[0] == '0;
       if (advance) begin
         r0_r            <= r0_inc_r;
         r0_inc_r        <= r0_inc_r + 1'b1;
@@ -308,20 +307,24 @@ module etq_dec_rounds
       for (int j = 0; j < ROUND_SLOTS; j++) begin
         logic [ROUND_TIMEOUT_W-1:0] timer;
         logic                       began;
-        began = started_r[j] || start[j];
+        logic                       expired;
+        began   = started_r[j] || start[j];
+        expired = started_r[j] && (expired_r[j] || timer_r[j] == ROUND_TIMEOUT_W'(1));
         if (start[j] && !started_r[j]) timer = timeout_r;
-        else if (started_r[j] && timer_r[j] != '0) timer = timer_r[j] - 1'b1;
+        else if (started_r[j] && !expired_r[j]) timer = timer_r[j] - 1'b1;
         else timer = timer_r[j];
         if (!advance) begin
           have_r[j]    <= have_upd[j];
           bits_r[j]    <= bits_upd[j];
           started_r[j] <= began;
           timer_r[j]   <= timer;
+          expired_r[j] <= expired;
         end else if (j > 0) begin
           have_r[j-1]    <= have_upd[j];
           bits_r[j-1]    <= bits_upd[j];
           started_r[j-1] <= began;
           timer_r[j-1]   <= timer;
+          expired_r[j-1] <= expired;
         end
       end
       if (advance) begin
@@ -329,6 +332,7 @@ module etq_dec_rounds
         bits_r[LAST_POS]    <= '0;
         started_r[LAST_POS] <= 1'b0;
         timer_r[LAST_POS]   <= '0;
+        expired_r[LAST_POS] <= 1'b0;
       end
     end
   end
