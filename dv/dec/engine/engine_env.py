@@ -422,7 +422,7 @@ class EngineScoreboard(uvm_subscriber):
         if sample.stop:
             self.session_started = None
 
-        # Hold rule of the commit handshake
+        # Check that an offered commit holds until taken
         if self.pending is not None:
             held = self.pending
             now = (sample.commit_valid, sample.flips, sample.rows, sample.last, sample.overrun)
@@ -438,7 +438,7 @@ class EngineScoreboard(uvm_subscriber):
         elif sample.commit_valid:
             self.pending = (True, sample.flips, sample.rows, sample.last, sample.overrun)
 
-        # Done follows the last commit, and is low before it
+        # Check o_done against the last commit
         if self.session_started is not None and sample.cycle > self.session_started + 2:
             if self.last_done_cycle is None and sample.done and not sample.commit_valid:
                 self.error(f"cycle {sample.cycle}: o_done high before the last commit")
@@ -447,7 +447,7 @@ class EngineScoreboard(uvm_subscriber):
                 self.error(f"cycle {sample.cycle}: o_done low after the last commit was taken")
                 self.last_done_cycle = None
 
-        # Busy from a decode's start to its commit
+        # Check o_busy while a decode runs
         if self.seen < len(self.expected) and not sample.commit_valid:
             want = self.expected[self.seen]
             key = (want.session, want.decode)

@@ -65,7 +65,7 @@ class MergesSequence(EngineSequence):
             masks = stim.window(n, [start, end])
             extra = None
             if index % 5 == 4:
-                # A third defect next to one end gives a merge of three
+                # Add a third defect next to one end, for a merge of three
                 extra = stim.walk(end, [rng.randrange(6)], n)
                 if extra is not None and extra not in (start, end):
                     masks[extra[0]] ^= 1 << extra[1]
@@ -99,12 +99,12 @@ class BoundariesSequence(EngineSequence):
         rng = stim.rng
         sessions = []
 
-        # Single defects at each distance from the space boundary
+        # Place single defects at each distance from the space boundary
         for distance, masks in stim.space_boundary_rows(WR):
             sessions.append(Session(f"space boundary at {distance}", stim.mark_last(masks),
                                     rng.random() < 0.5, idle_before=1))
 
-        # Defects in the first and last rows, time boundary on and off
+        # Place defects in the first and last rows, time boundary on and off
         for boundary in (False, True):
             for k in range(stim.v):
                 n = rng.randint(1, WR)
@@ -115,7 +115,7 @@ class BoundariesSequence(EngineSequence):
                                         stim.mark_last(stim.window(n, where)), boundary,
                                         idle_before=1))
 
-        # Across the commit boundary, where time-like corrections toggle the next window
+        # Straddle the commit boundary, where time-like corrections toggle the next window
         for k in range(stim.v):
             n = WR + rng.randint(1, D)
             pairs = [[(D - 1, k), (D, k)], [(D - 1, k)], [(D, k)], [(D - 2, k), (D + 1, k)]]
@@ -126,7 +126,7 @@ class BoundariesSequence(EngineSequence):
                                         stim.mark_last(stim.window(n, where)),
                                         rng.random() < 0.5, idle_before=1))
 
-        # Long chains: across the patch, along the whole window and over several windows
+        # Draw long chains across the patch, along the window and over several windows
         for direction in range(6):
             length = WR - 1 if direction >= 4 else D - 1
             size, masks = stim.chain_rows(WR, length, direction)
@@ -235,7 +235,7 @@ class StopAndStartSequence(EngineSequence):
         rng = stim.rng
         sessions = []
 
-        # STOP while the first, second or last decode runs
+        # Stop while the first, second or last decode runs
         for delay in (1, 2, 3, 5, 9, 17, 40):
             for trigger in (WR - 1, WR + D - 1):
                 masks = stim.noise(3 * WR, 0.03)
@@ -247,14 +247,14 @@ class StopAndStartSequence(EngineSequence):
         sessions.append(Session("stop in the last decode", stim.mark_last(masks), False,
                                 stop_after=D + 1, stop_delay=3))
 
-        # STOP with no decode running, rows left in the window
+        # Stop with no decode running and rows left in the window
         for rows in (1, D, WR + 2):
             masks = stim.noise(rows + 4, 0.05)
             sessions.append(Session(f"stop after {rows} rows, no decode",
                                     stim.mark_last(masks, last=False), True,
                                     stop_after=rows - 1, stop_delay=6))
 
-        # Session start with a half-loaded window and no stop
+        # Start a session over a half-loaded window, without a stop
         for rows in (1, D + 1, WR + D - 1):
             masks = stim.noise(rows, 0.05)
             sessions.append(Session(f"{rows} rows, then a new session",
@@ -262,7 +262,7 @@ class StopAndStartSequence(EngineSequence):
             sessions.append(Session("session after it", stim.mark_last(stim.noise(WR + 2, 0.03)),
                                     False))
 
-        # Back-to-back sessions
+        # Run sessions back to back
         for index in range(4):
             sessions.append(Session(f"back to back {index}",
                                     stim.mark_last(stim.noise(rng.randint(1, 2 * WR), 0.03)),

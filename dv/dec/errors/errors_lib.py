@@ -1,7 +1,7 @@
 """Schedules with planted faults, and the session runner of the error, reset and review tests."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge, ValueChange
 
 from dec.tb.stimulus import Timing, pack_record, session_schedule
 from dec.top.session_lib import START_MARGIN, SessionRun, report
@@ -198,30 +198,29 @@ def log_records(env, number):
 
 
 async def reset_with(env, cycles, action=None):
-    """Reset the decoder alone as env.reset does, and start `action` so that it
-    offers its first access in the first cycle after reset. Returns the action's
-    task and the cycle of that first cycle."""
+    """Reset the decoder alone with env.reset, and start `action` as reset is
+    released, so that it offers its first access in the first cycle after reset.
+    Returns the action's task and the number of that cycle."""
     dut = env.dut
-    await RisingEdge(dut.i_clk)
-    dut.i_rst_n.value = 0
-    env.reset_monitor.notify()
-    first = env.cycle + 1
-    await RisingEdge(dut.i_clk)
+    released = {}
 
-    # Check the epoch that ends and restart the model, as env.reset does
-    env.predictor.flush(before=first)
-    env.epochs.append(env.record_board.check(env.model, first, env.allow_drops, cut=True))
-    env.predictor.pending = [e for e in env.predictor.pending if e[1] >= first]
-    env.predictor.reset(first)
-    env.record_board.new_epoch()
-    env.axil.monitor.clear()
-    await ClockCycles(dut.i_clk, max(cycles - 1, 0))
-    dut.i_rst_n.value = 1
-    after = env.cycle + 1
-    task = cocotb.start_soon(action()) if action is not None else None
-    await RisingEdge(dut.i_clk)
+    async def follow():
+        while value_of(dut.i_rst_n) != 0:
+            await ValueChange(dut.i_rst_n)
+        while value_of(dut.i_rst_n) != 1:
+            await ValueChange(dut.i_rst_n)
+        released["cycle"] = env.cycle + 1
+        if action is not None:
+            released["task"] = cocotb.start_soon(action())
+            await RisingEdge(dut.i_clk)
+            released["offered"] = (value_of(dut.i_s_axil_awvalid) == 1
+                                   or value_of(dut.i_s_axil_arvalid) == 1)
+
+    watcher = cocotb.start_soon(follow())
+    await env.reset(cycles=cycles)
+    await watcher
+    after = released["cycle"]
     if action is not None:
-        offered = value_of(dut.i_s_axil_awvalid) == 1 or value_of(dut.i_s_axil_arvalid) == 1
-        assert offered, f"no access offered in cycle {after}, the first after reset"
+        assert released["offered"], f"no access offered in cycle {after}, the first after reset"
     env.log.info(f"cycle {after}: first cycle after a reset of {cycles} edges")
-    return task, after
+    return released.get("task"), after

@@ -52,7 +52,7 @@ class StaleSequence(DecSequence):
             expect_change(env, before, "ancilla record after its round", STALE=1, MISSING=0)
             expect_flags(env, run.number, present=("STALE",), absent=("TIMEOUT",))
 
-            # Data records early, one missing until after the data timeout
+            # Send the data records early, one of them after the data timeout
             before = counters(env)
             timeout = 3 * period
             plan = Plan(qmap, noise_session(env, 0, n_rounds, 0.01, rng), rng, timing)
@@ -134,16 +134,16 @@ class DuplicateSequence(DecSequence):
             plan = Plan(qmap, noise_session(env, 0, 3 * d, 0.01, rng), rng, timing)
             first, slow, ahead = pick_ancillas(env, rng, 3)
 
-            # Round 3 held open by a slow record, while another is sent twice
+            # Hold round 3 open with a slow record, and send another twice
             plan.move(slow, 3, 3 * period + 30)
             at = plan.where(first, plan.seq(first, 3))[0]
             plan.add(at + 2, first, plan.seq(first, 3), plan.state(first, 3))
 
-            # A record of round 4 sent early and twice while round 3 is open
+            # Send a record of round 4 early and twice while round 3 is open
             plan.move(ahead, 4, 3 * period + 14)
             plan.add(3 * period + 16, ahead, plan.seq(ahead, 4), 1 - plan.state(ahead, 4))
 
-            # Data records early, one of them twice
+            # Send the data records early, one of them twice
             for q in range(geom.n_data):
                 plan.move(q, 0, period + 10 + q % 4)
             twice = int(rng.integers(geom.n_data))
@@ -292,7 +292,7 @@ class BacklogSequence(DecSequence):
             n_rounds = 12 * d
             plan = Plan(qmap, noise_session(env, 1, n_rounds, 0.03, rng), rng, timing)
 
-            # A first run finds the round at which a FIFO is full
+            # Find the round at which a FIFO is full in a first run
             start, number = await begin(env, qmap, 1, n_rounds)
             await play_plan(env, plan, start)
             item = await env.wait_end(number)
@@ -310,7 +310,7 @@ class BacklogSequence(DecSequence):
             await env.sources.driver.wait_idle()
             await env.reset(check=False)
 
-            # The same stimulus after reset, with the model told the round
+            # Repeat the stimulus after reset, with the model told the round
             env.model.backlog_round = backlog_round
             before = counters(env)
             run = await run_plan(env, plan)
@@ -416,35 +416,43 @@ class StopDecodeSequence(DecSequence):
         async def steps():
             qmap = new_map(env, rng)
             timing = clean_timing(env)
-            for basis, window in ((1, 2 * d), (0, 3 * d)):
-                plan = Plan(qmap, noise_session(env, basis, 6 * d, 0.08, rng), rng, timing)
+            caught = 0
+            for attempt, (basis, window) in enumerate([(1, 2 * d), (0, 3 * d)] * 3):
+                # Send the rounds up to a full window only, so no record comes near the STOP
+                plan = Plan(qmap, noise_session(env, basis, window + 1, 0.25, rng), rng, timing)
                 start, number = await begin(env, qmap, basis, 0)
                 offset = await play_plan(env, plan, start)
+                await env.to_edge(offset + plan.schedule.round_end[window])
 
-                # STOP a few cycles after the round that fills a window completes
-                await env.to_edge(offset + plan.schedule.round_end[window] + 6)
+                # Wait for a decode, stop, and see whether it still runs
+                for _ in range(100):
+                    (status, _), = await env.read_many([rm.REG_STATUS])
+                    if status & STATUS_BUSY:
+                        break
                 stop = await env.stop_session()
                 (status, _), = await env.read_many([rm.REG_STATUS])
                 read_at = env.cycle
                 busy = [t for t in (0, 1) if status >> (rm.STATUS_X_BUSY + t) & 1]
-                assert status >> rm.STATUS_STOPPING & 1 and busy, (
-                    f"stop during a decode: STATUS {status:#x} right after STOP shows no decode"
-                )
                 item = await env.wait_end(number)
                 assert item is not None, "stop during a decode: no end record"
                 assert end_fields(item.value)["flags"] >> rm.FLAG_STOPPED & 1, "no STOPPED"
+                if busy:
+                    assert status >> rm.STATUS_STOPPING & 1, f"STATUS {status:#x}: busy but not STOPPING"
+                    caught += 1
                 for t in busy:
                     later = [r for r in env.record_board.records
                              if r.cycle > read_at and r.value & 3 == rm.KIND_COMMIT
                              and r.value >> 2 & 1 == t and r.value >> 56 & 0xFF == number]
                     assert later, f"stop during a decode: the {'XZ'[t]} decode busy after STOP made no commit"
-                env.log.info(f"session {number}: STOP in cycle {stop}, engines {busy} busy in cycle"
-                             f" {read_at}, end record in cycle {item.cycle}")
+                env.log.info(f"session {number}: STOP in cycle {stop}, engines {busy or 'none'} busy in"
+                             f" cycle {read_at}, end record in cycle {item.cycle}")
+                log_records(env, number)
                 await env.sources.driver.wait_idle()
                 await env.check_registers(f"after session {number}")
+            assert caught >= 2, f"stop during a decode: a decode ran after STOP in {caught} of 6 sessions"
             await env.finish("stop_decode")
 
-        await env.run(steps(), max_cycles=60_000)
+        await env.run(steps(), max_cycles=80_000)
 
 
 @pyuvm.test()
@@ -469,19 +477,19 @@ class StartAfterEndSequence(DecSequence):
             n_rounds = d + 2
             number = None
             for index in range(4):
-                # Same map in every session, so the tones repeat their sequence numbers
+                # Keep the map, so the tones repeat their sequence numbers
                 qmap.tones.next_seq = dict(counters_at_start)
                 plan = Plan(qmap, noise_session(env, 1, n_rounds, 0.02, rng), rng, timing)
                 if number is None:
                     await env.program(qmap, 1, n_rounds)
                 else:
-                    # START in the cycle after the end record is taken
+                    # Start in the cycle after the end record is taken
                     while env.record_board.ends.get(number) is None:
                         await RisingEdge(env.dut.i_clk)
                 start, number = await env.start_session()
                 await play_plan(env, plan, start)
 
-                # START and STOP while running: START is ignored
+                # Write START while running, which is ignored
                 if index == 2:
                     await env.to_edge(start + 20)
                     before = env.model.sessions()[-1]

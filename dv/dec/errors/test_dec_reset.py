@@ -33,7 +33,7 @@ class ResetMidSequence(DecSequence):
                 start, number = await begin(env, qmap, basis, n_rounds)
                 offset = await play_plan(env, plan, start)
 
-                # Reset while the sources stream, then a new session on the same tones
+                # Reset while the sources stream, then start a session on the same tones
                 await env.to_edge(offset + plan.schedule.round_end[4 * d])
                 await env.reset(cycles=self.reset_cycles)
                 assert not env.sources.driver.idle(), "reset in mid-session: the sources had stopped"
@@ -79,7 +79,7 @@ class FirstAccessSequence(DecSequence):
         d = env.build.d
 
         async def steps():
-            # Read ID, write IRQ_ENABLE, write START, each offered in the first cycle after reset
+            # Read ID, write IRQ_ENABLE and write START, each in the first cycle after reset
             task, _ = await reset_with(env, 3, lambda: env.request("raw_read", rm.REG_ID))
             item = await task
             assert (item.data, item.resp) == (rm.BLOCK_ID, 0), f"ID read after reset: {item.data:#x}, {item.resp}"
@@ -97,7 +97,7 @@ class FirstAccessSequence(DecSequence):
             await env.stop_session()
             await env.wait_end(1)
 
-            # The next session is exact
+            # Run a session on a programmed map
             qmap = new_map(env, rng)
             await run_plan(env, Plan(qmap, noise_session(env, 1, 2 * d, 0.01, rng), rng, clean_timing(env)))
             await env.finish("first_access")

@@ -97,7 +97,7 @@ class ResetMeasurementSequence(DecSequence):
                 before = counters(env)
                 lost = int(rng.integers(geom.n_data))
 
-                # The previous session's lost data record arrives early in this one
+                # Send the previous session's lost data record early in this one
                 if late_seq is not None:
                     plan.add(0, late_lost, late_seq, 1)
                 plan.remove(lost)
@@ -253,7 +253,7 @@ class SkewSequence(DecSequence):
                 source = qmap.tone[ancilla(geom, 1 - basis, int(rng.integers(geom.n_stab)))][0]
                 late = [q for q in range(geom.n_data, geom.n_qubits) if qmap.tone[q][0] == source]
 
-                # Over the timeout the last two rounds stay on time, so every late record
+                # Keep the last two rounds on time over the timeout, so every late record
                 # arrives while the session waits for its data records
                 rounds = n_rounds if skew < timeout else n_rounds - 2
                 for q in late:
@@ -302,7 +302,7 @@ class ResetHeldSequence(DecSequence):
             start, number = await begin(env, qmap, 1, n_rounds)
             offset = await play_plan(env, plan, start)
 
-            # A long reset in mid-session; the sources hold and stage their records
+            # Reset for long in mid-session while the sources hold and stage their records
             await env.to_edge(offset + plan.schedule.round_end[3 * d])
             task, after = await reset_with(env, 1000, lambda: env.raw_write(rm.REG_CTRL, rm.CTRL_START))
             await task
@@ -313,7 +313,7 @@ class ResetHeldSequence(DecSequence):
             await env.stop_session()
             await env.wait_end(1)
 
-            # The next session on the same tones, while the staged records still arrive
+            # Run the next session on the same tones while the staged records arrive
             qmap = QubitMap(env.build, env.geom, rng, tones=qmap.tones)
             before = counters(env)
             session = noise_session(env, 0, 3 * d, 0.01, rng)
