@@ -146,6 +146,21 @@ Weaknesses
        among them the queues' target and reach registers, which take the
        unwritten RAM's output while their queue is empty. The RTL shows the
        same, and every control output is known.
+   * - Decoder BACKLOG round
+     - The specification leaves the engine's speed open, so the model cannot
+       tell which round finds a detector-row FIFO full. The BACKLOG test runs
+       its stimulus twice around a reset and checks the second run against
+       the model with BACKLOG placed where the first run had it, so a FIFO
+       that fills a little early or late is not caught, only one that fills
+       before ``2D`` rows were pushed.
+   * - Decode engine status ports
+     - The specification does not define the engine's ports. The engine bench
+       takes ``i_stop`` as a level held until the next session start,
+       expects ``o_busy`` high from the third cycle after a decode's last row
+       is taken (or after the previous commit is taken, if later) until its
+       commit is offered, and ``o_done`` high within eight cycles after the
+       last commit is taken and low before it. A design that reads these
+       ports differently fails those checks and not the commit checks.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
