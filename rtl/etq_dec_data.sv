@@ -59,7 +59,7 @@ module etq_dec_data
   end
 
   // Place first records, and fill what is missing at the timeout
-  assign record = {N_DATA{i_running}} & take_r;
+  assign record = take_r;
   assign place  = record & ~arrived_r & {N_DATA{!timed_out_r}};
   assign expire = i_running && i_timeout_on && started_r && timer_r == '0 && !done_r && !all_in_r;
   assign fill   = {N_DATA{expire}} & ~arrived_r & ~place;

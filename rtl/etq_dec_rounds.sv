@@ -114,6 +114,8 @@ module etq_dec_rounds
   localparam supports_t SUPPORT_Z = supports(TYPE_Z);
 
   // Session settings
+  logic   [                1:0]                      opening_r;
+  logic                                              fresh;
   logic                                              bounded_r;
   logic                                              single_r;
   logic                                              timeout_on_r;
@@ -201,12 +203,21 @@ module etq_dec_rounds
     end
   end
 
+  // Drop the records still in the intake when a session starts. The intake marks only
+  // records taken in a session, so every record after them is processed, also after STOP.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) opening_r <= '0;
+    else opening_r <= {opening_r[0], i_session_start};
+  end
+
+  assign fresh = !i_session_start && opening_r == '0;
+
   // Classify each ancilla record for R0 as it is and for R0 one higher. The oldest round
   // advances at most once a cycle, so the next stage picks the right one by the advance.
   for (genvar a = 0; a < N_ANC; a++) begin : g_classify
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) class_r[a] <= '0;
-      else if (!i_qubit_valid[N_DATA+a]) class_r[a] <= '0;
+      else if (!i_qubit_valid[N_DATA+a] || !fresh) class_r[a] <= '0;
       else begin
         class_r[a][0] <= classify(i_qubit_offset[N_DATA+a], r0_r, remaining_r, bounded_r);
         class_r[a][1] <= classify(i_qubit_offset[N_DATA+a], r0_inc_r, remaining_dec_r, bounded_r);
@@ -226,9 +237,9 @@ module etq_dec_rounds
       logic   in_window;
       logic   chain;
       cls = advanced_r ? class_r[a][1] : class_r[a][0];
-      in_window = i_running && cls.kind == KIND_WINDOW;
-      stale[a] = i_running && cls.kind == KIND_STALE;
-      early[a] = i_running && cls.kind == KIND_EARLY;
+      in_window = cls.kind == KIND_WINDOW;
+      stale[a] = cls.kind == KIND_STALE;
+      early[a] = cls.kind == KIND_EARLY;
       duplicate[a] = in_window && have_r[cls.pos][a];
       place[a] = in_window && !have_r[cls.pos][a];
       missing[a] = MISSING_W'(place[a] && aborted_r[a]);
@@ -274,7 +285,7 @@ module etq_dec_rounds
   end
 
   assign expire = i_running && timeout_on_r && expired_r[0];
-  assign advance = i_running && ((advanced_r ? all_in[1] : all_in[0]) || expire);
+  assign advance = (advanced_r ? all_in[1] : all_in[0]) || expire;
   assign fill = {N_ANC{expire}} & ~have_upd[0];
   assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
   assign rounds_over = advance && bounded_r && remaining_r == ROUND_W'(1);
@@ -428,7 +439,7 @@ module etq_dec_rounds
       .i_timeout_on    (timeout_on_r),
       .i_round_timeout (timeout_r),
       .i_rounds_over   (rounds_over),
-      .i_record_valid  (i_qubit_valid[N_DATA-1:0]),
+      .i_record_valid  (i_qubit_valid[N_DATA-1:0] & {N_DATA{fresh}}),
       .i_record_offset (i_qubit_offset[N_DATA-1:0]),
       .i_record_state  (i_qubit_state[N_DATA-1:0]),
       .i_record_aborted(i_qubit_aborted[N_DATA-1:0]),
