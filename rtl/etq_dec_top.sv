@@ -226,7 +226,8 @@ module etq_dec_top
       .o_count_missing  (count_missing)
   );
 
-  // Window decoders, one per stabilizer type
+  // Window decoders, one per stabilizer type. They start no decode outside a running session,
+  // so rows left in a window after a STOP or BACKLOG are never committed.
   for (genvar stab_type = 0; stab_type < N_TYPES; stab_type++) begin : g_engine
     etq_dec_engine #(
         .D        (D),
@@ -236,7 +237,7 @@ module etq_dec_top
         .i_rst_n         (i_rst_n),
         .i_session_start (session_start),
         .i_time_boundary (basis != 1'(stab_type)),
-        .i_stop          (stopping),
+        .i_stop          (!running),
         .i_decode_limit  (decode_limit),
         .i_row_valid     (row_valid[stab_type]),
         .o_row_ready     (row_ready[stab_type]),
