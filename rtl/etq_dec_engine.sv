@@ -121,6 +121,7 @@ module etq_dec_engine
   logic                                                     first_decode_r;
   logic                                                     first_decode_nxt;
   logic                                                     row_take;
+  logic                                                     window_full_r;
 
   // Edges present in the decode, by row
   logic          [    WR-1:0]                               row_active_r;
@@ -132,6 +133,11 @@ module etq_dec_engine
 
   // Processing elements
   engine_phase_e                                            phase;
+  engine_phase_e                                            phase_next;
+  (* keep *)logic          [    WR-1:0]                               row_clear_r;
+  (* keep *)logic          [    WR-1:0]                               row_flood_r;
+  (* keep *)logic          [    WR-1:0]                               row_parity_r;
+  (* keep *)logic          [    WR-1:0]                               row_grow_r;
   row_bits_t     [    WR-1:0]                               defect;
   key_t          [    WR-1:0][      N_STAB-1:0]             label;
   key_t          [    WR-1:0][      N_STAB-1:0]             distance;
@@ -182,11 +188,12 @@ module etq_dec_engine
       .i_session_start(i_session_start),
       .i_stop         (i_stop),
       .i_decode_limit (i_decode_limit),
-      .i_window_full  ((rows_r == ROWS_FULL) || (last_loaded_r && rows_r != '0)),
+      .i_window_full  (window_full_r),
       .i_last_decode  (commit_last_r),
       .i_any_change   (any_change_r),
       .i_any_odd      (any_odd_r),
       .o_phase        (phase),
+      .o_phase_next   (phase_next),
       .o_decode_start (decode_start),
       .o_slide        (slide),
       .o_overrun      (overrun),
@@ -247,6 +254,18 @@ module etq_dec_engine
     end
   end
 
+  // Start a decode a cycle after the window fills
+  // The elements take their start keys from the registered row state, so the start waits
+  // until that state has seen the last row.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_full_r <= 1'b0;
+    end else begin
+      window_full_r <= !i_session_start && !slide &&
+          ((rows_r == ROWS_FULL) || (last_loaded_r && rows_r != '0));
+    end
+  end
+
   // Register the edges of the window as loaded
   // The window does not change from the decode start to the slide, so these are settled from
   // the first decode cycle on.
@@ -267,6 +286,24 @@ module etq_dec_engine
         commit_mask_r[r]   <= ROWS_W'(r) < commit_rows;
       end
       up_boundary_r <= first_decode_r && i_time_boundary;
+    end
+  end
+
+  // Copy the phase to each row
+  // Each row has its own phase registers, loaded from the controller's next phase, so that no
+  // net fans out to the whole array and the rows run in step with the controller. They are
+  // kept, because synthesis would otherwise merge the equal copies.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_clear_r  <= '1;
+      row_flood_r  <= '0;
+      row_parity_r <= '0;
+      row_grow_r   <= '0;
+    end else begin
+      row_clear_r  <= {WR{phase_next == PHASE_IDLE}};
+      row_flood_r  <= {WR{phase_next == PHASE_FLOOD}};
+      row_parity_r <= {WR{phase_next == PHASE_PARITY}};
+      row_grow_r   <= {WR{phase_next == PHASE_GROW}};
     end
   end
 
@@ -318,6 +355,8 @@ module etq_dec_engine
       end
 
       // Down, to the row above or to the boundary from the session's last row
+      // An unloaded row starts at the boundary's key and never changes, so the last loaded row
+      // reads the boundary from it without a select in the flood path.
       if (r == WR - 1) begin : g_down_boundary
         assign nbr_label[r][k][DIR_DOWN] = '0;
         assign nbr_dist[r][k][DIR_DOWN]  = '0;
@@ -325,11 +364,11 @@ module etq_dec_engine
         assign nbr_sp[r][k][DIR_DOWN]    = 1'b0;
         assign nbr_child[r][k][DIR_DOWN] = 1'b0;
       end else begin : g_down_row
-        assign nbr_label[r][k][DIR_DOWN] = down_boundary_r[r] ? '0 : label[r+1][k];
-        assign nbr_dist[r][k][DIR_DOWN]  = down_boundary_r[r] ? '0 : distance[r+1][k];
-        assign nbr_odd[r][k][DIR_DOWN]   = !down_boundary_r[r] && odd[r+1][k];
-        assign nbr_sp[r][k][DIR_DOWN]    = !down_boundary_r[r] && sp[r+1][k];
-        assign nbr_child[r][k][DIR_DOWN] = !down_boundary_r[r] && parent[r+1][k][DIR_UP];
+        assign nbr_label[r][k][DIR_DOWN] = label[r+1][k];
+        assign nbr_dist[r][k][DIR_DOWN]  = distance[r+1][k];
+        assign nbr_odd[r][k][DIR_DOWN]   = odd[r+1][k];
+        assign nbr_sp[r][k][DIR_DOWN]    = sp[r+1][k];
+        assign nbr_child[r][k][DIR_DOWN] = parent[r+1][k][DIR_UP];
       end
       assign full[r][k][DIR_DOWN]        = owned_full[r][k][DIR_DOWN];
       assign edge_enable[r][k][DIR_DOWN] = down_row_r[r] || down_boundary_r[r];
@@ -341,9 +380,12 @@ module etq_dec_engine
       ) u_pe (
           .i_clk        (i_clk),
           .i_rst_n      (i_rst_n),
-          .i_id         (KEY_W'(1 + r * N_STAB + k)),
+          .i_id         (row_active_r[r] ? KEY_W'(1 + r * N_STAB + k) : '0),
           .i_owned      (OWNED),
-          .i_phase      (phase),
+          .i_clear      (row_clear_r[r]),
+          .i_flood      (row_flood_r[r]),
+          .i_parity     (row_parity_r[r]),
+          .i_grow       (row_grow_r[r]),
           .i_defect     (defect[r][k]),
           .i_edge_enable(edge_enable[r][k]),
           .i_full       (full[r][k]),
@@ -446,6 +488,11 @@ module etq_dec_engine
   assign o_commit_rows    = commit_rows_r;
   assign o_commit_last    = commit_last_r;
   assign o_commit_overrun = commit_overrun_r;
+
+  // The row copies follow the controller's phase
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_clear_r == {WR{phase == PHASE_IDLE}} && row_flood_r == {WR{phase == PHASE_FLOOD}} &&
+      row_parity_r == {WR{phase == PHASE_PARITY}} && row_grow_r == {WR{phase == PHASE_GROW}});
 
   // Rows are offered until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)

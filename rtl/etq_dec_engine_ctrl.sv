@@ -15,6 +15,7 @@ module etq_dec_engine_ctrl
     input  logic                        i_any_odd,
     // Phases
     output engine_phase_e               o_phase,
+    output engine_phase_e               o_phase_next,
     output logic                        o_decode_start,
     output logic                        o_slide,
     output logic                        o_overrun,
@@ -161,6 +162,7 @@ module etq_dec_engine_ctrl
   end
 
   assign o_phase        = phase_r;
+  assign o_phase_next   = phase_nxt;
   assign o_decode_start = decode_start;
   assign o_slide        = phase_r == PHASE_FLIP && !i_session_start;
   assign o_overrun      = overrun_r;

@@ -5,46 +5,39 @@ module etq_dec_pe
 #(
     parameter int KEY_W = 9
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // Constant by position, so that every element shares one module
-    input  logic          [ KEY_W-1:0]            i_id,
-    input  logic          [N_DIRS-1:0]            i_owned,
-    input  engine_phase_e                         i_phase,
-    input  logic                                  i_defect,
+    input  logic [ KEY_W-1:0]            i_id,
+    input  logic [N_DIRS-1:0]            i_owned,
+    // Phase, one bit each
+    input  logic                         i_clear,
+    input  logic                         i_flood,
+    input  logic                         i_parity,
+    input  logic                         i_grow,
+    input  logic                         i_defect,
     // Owned edges present in this decode
-    input  logic          [N_DIRS-1:0]            i_edge_enable,
+    input  logic [N_DIRS-1:0]            i_edge_enable,
     // Fully grown edges, owned ones included
-    input  logic          [N_DIRS-1:0]            i_full,
+    input  logic [N_DIRS-1:0]            i_full,
     // Far ends, the boundary reading label 0 and distance 0
-    input  logic          [N_DIRS-1:0][KEY_W-1:0] i_nbr_label,
-    input  logic          [N_DIRS-1:0][KEY_W-1:0] i_nbr_dist,
-    input  logic          [N_DIRS-1:0]            i_nbr_odd,
-    input  logic          [N_DIRS-1:0]            i_nbr_sp,
-    input  logic          [N_DIRS-1:0]            i_nbr_child,
-    output logic          [ KEY_W-1:0]            o_label,
-    output logic          [ KEY_W-1:0]            o_dist,
-    output logic          [N_DIRS-1:0]            o_full,
-    output logic          [N_DIRS-1:0]            o_parent,
-    output logic                                  o_sp,
-    output logic                                  o_odd,
-    output logic                                  o_change,
-    output logic          [N_DIRS-1:0]            o_correction
+    input  logic [N_DIRS-1:0][KEY_W-1:0] i_nbr_label,
+    input  logic [N_DIRS-1:0][KEY_W-1:0] i_nbr_dist,
+    input  logic [N_DIRS-1:0]            i_nbr_odd,
+    input  logic [N_DIRS-1:0]            i_nbr_sp,
+    input  logic [N_DIRS-1:0]            i_nbr_child,
+    output logic [ KEY_W-1:0]            o_label,
+    output logic [ KEY_W-1:0]            o_dist,
+    output logic [N_DIRS-1:0]            o_full,
+    output logic [N_DIRS-1:0]            o_parent,
+    output logic                         o_sp,
+    output logic                         o_odd,
+    output logic                         o_change,
+    output logic [N_DIRS-1:0]            o_correction
 );
 
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [GROWTH_W-1:0] growth_t;
-
-  // Phase decode
-  logic clear;
-  logic flood;
-  logic parity;
-  logic grow;
-
-  assign clear  = i_phase == PHASE_IDLE;
-  assign flood  = i_phase == PHASE_FLOOD;
-  assign parity = i_phase == PHASE_PARITY;
-  assign grow   = i_phase == PHASE_GROW;
 
   // Vertex state
   key_t                             label_r;
@@ -75,7 +68,9 @@ module etq_dec_pe
 
   // Tree and parity
   key_t                             dist_below;
+  logic    [N_DIRS-1:0]             key_match;
   logic    [N_DIRS-1:0]             parent_match;
+  logic                             key_change;
   logic                             child_parity;
   logic                             parent_odd;
 
@@ -91,7 +86,8 @@ module etq_dec_pe
       for (int j = 0; j < N_DIRS; j++) begin
         not_above[i][j] = 1'b1;
         if (i < j) begin
-          not_above[i][j] = {i_nbr_label[i], i_nbr_dist[i]} <= {i_nbr_label[j], i_nbr_dist[j]};
+          not_above[i][j] = (i_nbr_label[i] < i_nbr_label[j]) ||
+              ((i_nbr_label[i] == i_nbr_label[j]) && (i_nbr_dist[i] <= i_nbr_dist[j]));
         end
       end
     end
@@ -120,7 +116,7 @@ module etq_dec_pe
     start_wins = !(|candidate) || (|(winner & start_first));
     label_nxt  = label_r;
     dist_nxt   = dist_r;
-    if (flood) begin
+    if (i_flood) begin
       label_nxt = start_wins ? i_id : least_label;
       dist_nxt  = start_wins ? '0 : least_dist_step;
     end
@@ -130,8 +126,8 @@ module etq_dec_pe
   always_comb begin
     dist_below = dist_r - key_t'(1);
     for (int d = 0; d < N_DIRS; d++) begin
-      parent_match[d] = i_full[d] && (dist_r != '0) && (i_nbr_label[d] == label_r) &&
-          (i_nbr_dist[d] == dist_below);
+      key_match[d] = (dist_r != '0) && (i_nbr_label[d] == label_r) && (i_nbr_dist[d] == dist_below);
+      parent_match[d] = i_full[d] && key_match[d];
     end
     parent_nxt = '0;
     for (int d = N_DIRS - 1; d >= 0; d--) begin
@@ -148,7 +144,7 @@ module etq_dec_pe
     parent_odd   = |(parent_r & i_nbr_odd);
     sp_nxt       = sp_r;
     odd_nxt      = odd_r;
-    if (parity) begin
+    if (i_parity) begin
       sp_nxt  = i_defect ^ child_parity;
       odd_nxt = (parent_r == '0) ? sp_r : parent_odd;
     end
@@ -158,7 +154,7 @@ module etq_dec_pe
   always_comb begin
     for (int d = 0; d < N_DIRS; d++) begin
       growth_nxt[d] = growth_r[d];
-      if (i_owned[d] && grow && i_edge_enable[d] && growth_r[d] != GROWTH_FULL) begin
+      if (i_owned[d] && i_grow && i_edge_enable[d] && growth_r[d] != GROWTH_FULL) begin
         case ({
           odd_r, i_nbr_odd[d]
         })
@@ -174,18 +170,21 @@ module etq_dec_pe
   end
 
   // Report a change in any register of the running phase
+  // The flood's key change is taken from the compares beside the least-key select rather than
+  // from its result, which keeps the 18-bit compare off the end of the critical path.
   always_comb begin
+    key_change = start_wins ? ((label_r != i_id) || (dist_r != '0)) : !(|(winner & key_match));
     change_nxt = 1'b0;
-    if (flood) begin
-      change_nxt = (label_nxt != label_r) || (dist_nxt != dist_r) || (parent_nxt != parent_r);
+    if (i_flood) begin
+      change_nxt = key_change || (parent_nxt != parent_r);
     end
-    if (parity) begin
+    if (i_parity) begin
       change_nxt = (sp_nxt != sp_r) || (odd_nxt != odd_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (i_clear) begin
       label_r  <= i_id;
       dist_r   <= '0;
       parent_r <= '0;
@@ -228,12 +227,18 @@ module etq_dec_pe
   // At most one parent, over a fully grown edge, and none at a root
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(parent_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) parent_r != '0 |-> dist_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_parity |-> (parent_r & ~i_full) == '0);
+
+  // The flood's change flag is exactly a change of its registers
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_phase == PHASE_PARITY |-> (parent_r & ~i_full) == '0);
+    i_flood |-> change_nxt == ((label_nxt != label_r) || (dist_nxt != dist_r) ||
+      (parent_nxt != parent_r)));
 
   // Growth changes only in the grow phase, keys only in the flood
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !grow && !clear |=> $stable(growth_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !flood && !clear |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_grow && !i_clear |=> $stable(
+      growth_r
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flood && !i_clear |=> $stable(
       label_r
   ) && $stable(
       dist_r
