@@ -162,20 +162,30 @@ Abstractions
      - Staging, transfer slots and drop logic
    * - Outcomes at the drive queue are free within their contract: only
        after the wait command was delivered and before a STOP, and never both
-       taken and timed out. Every WAIT_BRANCH carries one symbolic skip count
+       taken and timed out. The harness gates a free outcome to that contract.
+       Every WAIT_BRANCH carries one symbolic skip count
      - ``queues``
      - Queues, RAMs, head buffers, pending list, dispatch
-   * - Pushes carry their push number in ``arg[31:16]``, and a WINDOW also in
-       its length, ``arg[15:0]``. They use legal opcodes of their queue, rise
-       in word within a queue except that WINDOWs share a word on rising
-       samples, are never back to back, never in the stop cycle and never to a
-       full queue, and CLEAR is never written
+   * - Pushes use legal opcodes of their queue, rise in word within a queue
+       except that WINDOWs share a word on rising samples, stay below word
+       2^40, are never back to back, never in the stop cycle and never to a
+       full queue, and CLEAR is never written. The harness builds these rules
+       into its inputs rather than assuming them, so a free input that breaks
+       one pushes nothing. It writes the push number into ``arg[31:16]``, and
+       into the length (``arg[15:0]``) of a WINDOW, and the checkers assert
+       both numbers and the outcome contract
+     - ``queues``
+     -
+   * - Reset is applied in the first step only. A later reset resets the
+       design, the checkers and the harness alike, so it leads to a state
+       that the first reset reaches with more steps left
      - ``queues``
      -
    * - The queue RAM wrapper is replaced by ``etq_ram_1r1w_model.sv``, which
-       keeps the first 16 entries and answers any other address with free
-       data. A trace of the proof's depth pushes fewer than 16 instructions,
-       so the free data is never read as an instruction
+       keeps the first 8 entries, answers any other address with free data
+       and reads the word bits from 2^40 up as zero. A trace of the proof's
+       depth pushes at most six instructions into a queue, so the free data
+       is never read as an instruction
      - ``queues``
      - Both RAM ports with their one-cycle read and old data on a
        same-address write
@@ -218,7 +228,7 @@ Results
      - 229
    * - ``queues``
      - PASS
-     - 207
+     - 207 (82 with the present harness, below)
    * - ``boxcar``
      - PASS
      - 141
@@ -232,7 +242,17 @@ Results
 The run took 11 minutes 18 seconds of wall time on a loaded machine. CI runs
 one proof per core, so its wall time cannot be less than the longest proof.
 In a CI run with nothing else on the machine, ``queues`` took 236 s and
-``branch`` 212 s, against the 420 s time-out.
+``branch`` 212 s, against the 420 s time-out. In an earlier CI run that shared
+the machine with a layout run, ``queues`` took 340 s, so its harness was made
+smaller at the same depth (the 8-entry RAM model with narrow words, the push
+and outcome rules built into the inputs, and reset in the first step only).
+Run with ``python3 formal/run.py --filter '^queues$'`` at the same time as the
+earlier harness on a loaded machine (load average 13 on 8 cores), it took
+82 s where the earlier harness took 199 s. Its last step had 127,440
+variables and 98,812 conflicts against 278,575 and 115,998. On copies of the
+design, the skip continuation placed one instruction too far still failed
+``a_order`` at step 12, and a WINDOW from the pending list placed on the next
+sample still failed ``a_own_sample`` at step 7.
 
 ``result_stream`` is bounded at 14 steps instead of 12 and ``tone_results`` at
 16 instead of 14. Tried alone, ``result_stream`` at 18 steps and

@@ -115,17 +115,16 @@ module etq_queue_rules
   assign waiting  = pushed_r - next_r;
 
 `ifdef FORMAL
-  // Pushes carry their push number, windows in their length, and an outcome answers a
-  // delivered wait
-  m_push_number :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  // Check that the harness numbers its pushes and answers only a delivered wait
+  a_push_number :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_push || i_push_instr.arg[ARG_W-1-:TAG_COUNT_W] == pushed_r);
-  m_window_number :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_window_number :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_push || i_push_instr.opcode != OP_WINDOW ||
       i_push_instr.arg[WINDOW_LEN_W-1:0] == WINDOW_LEN_W'(pushed_r));
-  m_outcome :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_outcome.valid || (owed_r && !i_wait_cmd.valid &&
       !(i_outcome.taken && i_outcome.timeout)));
 `endif
