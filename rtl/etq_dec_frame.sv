@@ -315,11 +315,11 @@ module etq_dec_frame
       o_commit_ready
   ) && (o_commit_ready & ~i_commit_valid) == '0);
 
-  // Engine handshakes
+  // Engine handshakes, with the reset sampled in the antecedent so that a short reset ends them
   for (genvar t = 0; t < N_TYPES; t++) begin : g_commit_check
     a_commit_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_commit_valid[t] && !o_commit_ready[t] |=> i_commit_valid[t] && $stable(
+        i_rst_n && i_commit_valid[t] && !o_commit_ready[t] |=> i_commit_valid[t] && $stable(
         i_commit_flips[t]
     ) && $stable(
         i_commit_rows[t]

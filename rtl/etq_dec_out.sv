@@ -60,13 +60,13 @@ module etq_dec_out
   assign o_rec_tdata  = slot_r[read_ptr_r];
   assign o_rec_tlast  = 1'b1;
 
-  // Stream rules
+  // Stream rules, with the reset sampled in the antecedent so that a short reset ends the offer
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_tvalid && !i_rec_tready |=> o_rec_tvalid);
+      i_rst_n && o_rec_tvalid && !i_rec_tready |=> o_rec_tvalid);
   a_tdata_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rec_tvalid && !i_rec_tready |=> $stable(
+      i_rst_n && o_rec_tvalid && !i_rec_tready |=> $stable(
       o_rec_tdata
   ));
 

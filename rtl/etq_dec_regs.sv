@@ -451,9 +451,11 @@ module etq_dec_regs
   a_start_or_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_start && o_stop));
 
-  // Settings hold through a session
+  // Settings hold through a session. The antecedent samples the reset too, because disable iff
+  // reads its current value, and an attempt from the last edge of a short reset would otherwise
+  // compare against the reset values.
   a_settings_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && busy |=> $stable(
       {basis_r, n_rounds_r, round_timeout_r, decode_limit_r, map_r}
   ));
 
