@@ -126,6 +126,10 @@ Weaknesses
        cycles old failed only on the commit accepted in the ADC word's own
        cycle. One a cycle old passed, as the specification allows, because
        the design sees commits accepted up to 14 cycles after the ADC word.
+       On a copy whose branch unit took the actions from a table three cycles
+       older than the one it matched, the first sweep passed and the second
+       failed on the decision whose commit fell between the two (the DAC
+       showed neither version's action).
    * - Unit bench agents
      - The boxcar, readout line, result path and result stream benches drive
        all inputs of their unit from one driver, and every unit bench feeds
