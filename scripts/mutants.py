@@ -65,14 +65,15 @@ UNITS = {
     "etq_dec_fifo.sv": ("decoder fifo", "// Occupancy", "control", DEC_TOP),
     "etq_dec_data.sv": ("decoder data", "// Buffer rules", "datapath", DEC_TOP),
     "etq_dec_count.sv": ("decoder count", None, "datapath", DEC_TOP),
-    "etq_dec_engine.sv": ("decoder engine", "// Rows are offered until taken", "datapath", DEC_ENGINE,
+    "etq_dec_engine.sv": ("decoder engine", "// The row copies follow the controller's phase", "datapath", DEC_ENGINE,
                           ("// Load rows while idle, slide after each commit", "control", DEC_ENGINE),
                           ("// Register the edges of the window as loaded", "datapath", DEC_ENGINE)),
     "etq_dec_engine_ctrl.sv": ("decoder engine", "// Commit held until taken", "control", DEC_ENGINE),
     "etq_dec_pe.sv": ("decoder engine", "// Growth saturates at full", "datapath", DEC_ENGINE),
     "etq_dec_frame.sv": ("decoder frame", "// Track the end record of each session, for the checks", "control",
                          DEC_OUT),
-    "etq_dec_out.sv": ("decoder output", "// Stream rules", "control", DEC_OUT),
+    "etq_dec_out.sv": ("decoder output", "// Stream rules, with the reset sampled in the antecedent so that a short "
+                       "reset ends the offer", "control", DEC_OUT),
     "etq_dec_regs.sv": ("decoder registers", "// Control pulses", "control", DEC_OUT),
 }
 
