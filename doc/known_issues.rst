@@ -19,21 +19,13 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test_dec_errors.backlog`` (``dec_err_backlog_small``,
-       ``dec_err_backlog_large``)
-     - After BACKLOG the decoder emits the end record before the commit of
-       the decode in progress, and the engines then start and commit further
-       decodes of the ended session. The specification ends a BACKLOG session
-       as it ends a STOP, with the end record after the last commit and no
-       new decode. The frame unit's assertion ``a_commit_in_session`` fires on
-       the late commits.
    * - ``test_dec_reset.reset_short`` (``dec_err_reset_short_small``,
        ``dec_err_reset_short_large``)
-     - A decoder reset of one clock edge in mid-session makes assertions of
-       the register file, the round buffer and, in the large build, the
-       processing elements fail at the first edge after reset, which ends the
-       simulator with an error. The records and registers still match the
-       model. The same test with a reset of 40 edges (``reset_mid``) passes.
+     - A decoder reset of one clock edge in mid-session makes the round
+       buffer's assertions ``a_rounds_in_order`` and ``a_bit_held`` fail at the
+       first edge after reset, which ends the simulator with an error. The
+       records and registers still match the model. The same test with a
+       reset of 40 edges (``reset_mid``) passes.
 
 Weaknesses
 ----------
