@@ -88,7 +88,7 @@ class ResetMeasurementSequence(DecSequence):
             timing = clean_timing(env)
             timeout = 3 * timing.period
             ancillas = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
-            late_seq = None
+            late_lost = late_seq = None
             for basis in (1, 0, 1):
                 calibrate = [q for q in ancillas if rng.random() < 0.5]
                 session = noise_session(env, basis, 2 * d + 1, 0.01, rng)
