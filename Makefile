@@ -7,12 +7,14 @@ include tools/pnr.mk
 
 PYTHON ?= python3
 BUILD_DIR := build
-BUILDS := large small
+BUILDS := large small dec_large dec_small
 JOBS ?= $(shell nproc)
 COVERAGE_JOBS ?= $(JOBS)
 FORMAL_JOBS ?= 2
 
 # Top module of each build, set as TOP_<build> where it is not etq_top
+TOP_dec_large := etq_dec_top
+TOP_dec_small := etq_dec_top
 TOP = $(or $(TOP_$*),etq_top)
 
 .PHONY: all lint test elab synth mutants coverage formal gatesim pnr pnr-report clean
@@ -27,8 +29,12 @@ $(BUILDS:%=lint-%): lint-%:
 	cd rtl && $(LINT_VERILATOR) lint/waivers.vlt -f etq_$*.f
 	cd rtl && $(LINT_SLANG) -f etq_$*.f
 
+# Run the simulations, then the decoder model's own checks, failing if either fails
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD_DIR)/test || status=1; \
+	PYTHONPATH=dv $(PYTHON) -m pytest -q -p no:cacheprovider dv/dec_model || status=1; \
+	exit $$status
 
 elab: $(BUILDS:%=elab-%)
 
