@@ -249,3 +249,77 @@ or "no test yet". Test names are module and test case under ``dv/``.
      - ``test_review_cases`` (``arm_collision_at_stop``,
        ``play_collision_before_stop`` and the four ``collision_*`` cases on
        the stop word and the word after it)
+
+Decoder
+-------
+
+The decoder's plan was reviewed in the same way before its design work, by
+working sessions, limits, errors and mode changes through it and recomputing
+its budgets. The table gives each failing case, the fix that the decoder
+specification (``doc/decoder_interface.rst``) and the design carry now, and the
+tests that cover it in both builds. Test names are the entries of the
+manifests under ``dv/dec/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - ``D = 3``, Z basis, five rounds, with programs that first make a
+       reset measurement of every qubit. Data records had no sequence filter,
+       so the reset records were taken as the final readout and the end record
+       gave a wrong outcome with no flag. One sequence base for all ancillas
+       also failed when one tone ran 1,000 calibration windows between
+       sessions.
+     - Serious
+     - Every map entry carries its own sequence number, the first round of an
+       ancilla or the final readout of a data qubit. A data qubit takes only
+       the record with that number, and an ancilla's records before its first
+       round are ignored without a count.
+     - ``dec_err_d1_reset_measurement_*``, and ``dec_system_small``, whose
+       sequencer programs start with a reset measurement on every tone
+   * - ``D = 7`` with rounds every microsecond and START written 3,000 cycles
+       before the first records. A timer that ran from the oldest incomplete
+       round filled rounds 0 to 2 and counted their real records STALE. A
+       timeout long enough for the start-up then made every record EARLY for
+       the rest of the session after one record was lost.
+     - Serious
+     - A round's timer starts with the first record of that round or a later
+       one. A record of round ``r + 1`` fills the same ancilla's missing round
+       ``r`` at once, because a tone's records arrive in window order. The
+       timeout then only covers the skew between sources.
+     - ``dec_err_d2_start_delay_*``, ``dec_err_d2_lost_record_*``,
+       ``dec_err_d2_silent_source_*`` and ``dec_err_d2_skew_*`` (skew 20
+       cycles under and over the timeout)
+   * - A flood pipelined in two stages: after a growth step joined two
+       vertices, one key register loaded the stale stage register, no key
+       changed in that cycle, the change OR reported a quiet cycle and a
+       merged even cluster was decoded as two odd ones.
+     - Serious where the flood is pipelined
+     - A phase ends only on a cycle in which no register of that phase
+       changed, pipeline registers included, so a quiet cycle is the fixed
+       point.
+     - The ``merges`` case of ``dec_engine_x_*`` and ``dec_engine_z_*``: pairs
+       of defects one to six edges apart along each of the six directions,
+       over the whole window, bent walks and merges of three, every commit
+       exact
+   * - A decoder reset of 10 microseconds while the sources keep streaming.
+       The sources hold the offered transfer and stage more, so those records
+       reach the decoder after the reset. The plan said they were lost, so a
+       model written from it predicted wrongly.
+     - Minor
+     - The specification says that held records arrive after the reset, are
+       ignored outside a session and are classified by the next session's
+       sequence numbers.
+     - ``dec_err_d4_reset_held_*`` (a reset of 1,000 cycles, START in the
+       first cycle after it, then an exact session) and
+       ``dec_err_reset_mid_*``
+   * - ``N_ROUNDS = 1``: the other type has no detector rows, so its last
+       decode never ran and an end record that waited for it hung.
+     - Minor
+     - A type with no detector rows in a session is finished when the last
+       ancilla round completes.
+     - ``dec_err_d5_one_round_*`` in both bases
