@@ -194,7 +194,7 @@ class SourceMonitor(uvm_monitor):
                     continue
                 ready = value_of(self.ready[source])
                 if ready != 1:
-                    if self.control.ready_expected(cycle):
+                    if self.control.ready_expected(cycle) and value_of(self.dut.i_rst_n) == 1:
                         self.errors.append(f"cycle {cycle}: source {source} offers a transfer and tready is low")
                     continue
                 self.publish(cycle, source)

@@ -124,7 +124,7 @@ class DecEnv(uvm_env):
             self.epochs.append(verdict)
         self.predictor.pending = [e for e in self.predictor.pending if e[1] >= first]
         self.predictor.reset(first)
-        self.record_board.new_epoch()
+        self.record_board.new_epoch(len(self.model.sessions()))
         self.axil.monitor.clear()
         await ClockCycles(dut.i_clk, max(cycles - 1, 0))
         dut.i_rst_n.value = 1

@@ -57,25 +57,26 @@ class RecordBoard(uvm_subscriber):
     exactly when a commit record of its session is missing."""
 
     def build_phase(self):
-        self.records = []
-        self.ends = {}
-        self.accounted = 0
+        self.new_epoch(0)
 
     def write(self, item):
         self.records.append(item)
         if item.value & 0x3 == rm.KIND_END:
             self.ends[item.value >> 48 & 0xFF] = item
 
-    def new_epoch(self):
+    def new_epoch(self, first_session):
+        """Forget the records of the epoch that a reset ended. The model keeps the
+        sessions of every epoch, and this epoch's begin at index `first_session`."""
         self.records = []
         self.ends = {}
         self.accounted = 0
+        self.first_session = first_session
 
     def check(self, model, cycle, allow_drops=False, cut=False):
         """Check every record of the epoch so far. `cut`: the epoch ends with a
         reset, which may cut off the last session."""
         verdict = Verdict("records")
-        sessions = model.sessions()
+        sessions = model.sessions()[self.first_session:]
         rank = {number: index for index, number in enumerate(sessions)}
         groups = {number: [] for number in sessions}
         last_rank = -1
