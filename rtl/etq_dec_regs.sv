@@ -459,6 +459,22 @@ module etq_dec_regs
       {basis_r, n_rounds_r, round_timeout_r, decode_limit_r, map_r}
   ));
 
+  // Counters saturate and sticky bits stay until cleared
+  for (genvar k = 0; k < DEC_COUNTERS; k++) begin : g_count_check
+    logic [AXI_DATA_W:0] full_sum;
+
+    assign full_sum = {1'b0, count_r[k]} + (AXI_DATA_W + 1)'(step_r[k]);
+
+    a_split_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !count_clear[k] |-> count_nxt[k] == (full_sum[AXI_DATA_W] ? '1 : full_sum[AXI_DATA_W-1:0]));
+  end
+  for (genvar b = 0; b < DEC_ERR_W; b++) begin : g_error_check
+    a_sticky :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n && error_r[b] && !error_clear[b] |=> error_r[b]);
+  end
+
   // Read regions
   a_read_unmapped_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
