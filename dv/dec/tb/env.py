@@ -11,7 +11,7 @@ from pyuvm import uvm_env, uvm_sequence, uvm_test
 from bench_clock import EdgeClock
 from dec.tb.agents import RecordAgent, ResetMonitor, SourceAgent
 from dec.tb.predictor import ModelPredictor
-from dec.tb.regs import STATUS_ACTIVE, STATUS_BUSY, name_of, quiet_registers
+from dec.tb.regs import STATUS_ACTIVE, STATUS_BUSY, name_of, quiet_registers, setting_registers
 from dec.tb.scoreboard import RecordBoard, Verdict, check_reads
 from dec_model import LARGE, SMALL, Geometry
 from dec_model import regmap as rm
@@ -227,27 +227,52 @@ class DecEnv(uvm_env):
 
     async def check_registers(self, label=""):
         """Wait until quiet, read every register that is exact then, and compare
-        each with the model. Drops seen so far are first told to the model."""
+        each with the model, and the frames with the commit records received.
+        Drops seen so far are first told to the model."""
         await self.wait_quiet()
         await self.cycles(2)
         self.predictor.flush(before=self.cycle)
         self.record_board.check(self.model, self.cycle, self.allow_drops)
-        addrs = quiet_registers()
+        addrs = quiet_registers() + setting_registers(self.geom.n_qubits)
         count = len(self.predictor.reads)
         await self.read_many(addrs)
         await self.cycles(2)
         self.predictor.flush(before=self.cycle)
         reads = self.predictor.reads[count:]
+        verdict = self.register_verdict
         if len(reads) != len(addrs):
-            self.register_verdict.fail(f"{label}: {len(reads)} reads seen of {len(addrs)} made")
-        before = len(self.register_verdict.failures)
-        check_reads(reads, self.register_verdict)
+            verdict.fail(f"{label}: {len(reads)} reads seen of {len(addrs)} made")
+        before = len(verdict.failures)
+        check_reads(reads, verdict)
         irq = value_of(self.dut.o_irq)
         if irq != self.model.irq():
-            self.register_verdict.fail(f"{label}: o_irq is {irq}, expected {self.model.irq()}")
-        values = ", ".join(f"{name_of(r.addr)} {r.data:#x}" for r in reads if r.data)
+            verdict.fail(f"{label}: o_irq is {irq}, expected {self.model.irq()}")
+        self.check_frames(reads, verdict, label)
+        values = ", ".join(f"{name_of(r.addr)} {r.data:#x}" for r in reads[:len(quiet_registers())] if r.data)
         self.log.info(f"registers{' ' + label if label else ''}: {len(reads)} read when quiet,"
-                      f" {len(self.register_verdict.failures) - before} mismatches; nonzero: {values}")
+                      f" {len(verdict.failures) - before} mismatches; nonzero: {values}")
+
+    def check_frames(self, reads, verdict, label):
+        """The frames read must be the xor of the flips of the last session's commit
+        records as received, when none of them was dropped."""
+        sessions = self.model.sessions()[self.record_board.first_session:]
+        if not sessions:
+            return
+        number = sessions[-1]
+        words = {r.addr: r.data for r in reads}
+        for t, letter in enumerate("XZ"):
+            flips = [item.value >> 64 for item in self.record_board.records
+                     if item.value & 0x3 == rm.KIND_COMMIT and item.value >> 56 & 0xFF == number
+                     and item.value >> 2 & 1 == t]
+            if len(flips) != len(self.model.commits(number, t)):
+                continue
+            frame = 0
+            for value in flips:
+                frame ^= value
+            read = sum(words.get(rm.frame_addr(t, w), 0) << (32 * w) for w in range(rm.FRAME_WORDS))
+            if read != frame:
+                verdict.fail(f"{label}: FRAME_{letter} reads {read:#x}, the commit records of session"
+                             f" {number} give {frame:#x}")
 
     # Verdict
     async def finish(self, name):

@@ -17,6 +17,12 @@ def quiet_registers():
     return addrs
 
 
+def setting_registers(n_qubits):
+    """Registers that hold what software wrote, and the identification."""
+    return [rm.REG_ID, rm.REG_BUILD, rm.REG_IRQ_ENABLE, rm.REG_CONFIG, rm.REG_N_ROUNDS,
+            rm.REG_ROUND_TIMEOUT, rm.REG_DECODE_LIMIT, rm.map_addr(0), rm.map_addr(n_qubits - 1)]
+
+
 def name_of(addr):
     names = {rm.REG_ID: "ID", rm.REG_BUILD: "BUILD", rm.REG_CTRL: "CTRL", rm.REG_STATUS: "STATUS",
              rm.REG_ERROR: "ERROR", rm.REG_IRQ_ENABLE: "IRQ_ENABLE", rm.REG_CONFIG: "CONFIG",

@@ -3,8 +3,10 @@
 import cocotb
 import pyuvm
 
+from dec_model import regmap as rm
+
 from dec.tb.env import DecSequence, DecTest
-from dec.tb.stimulus import error_session
+from dec.tb.stimulus import Timing, error_session
 from session_lib import fast_timing, new_map, noise_session, round_timeout, run_session, seeded
 
 RATES = (0.0, 0.001, 0.01, 0.03)
@@ -19,13 +21,15 @@ class ErrorRatesSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            timing = fast_timing(env)
+            profiles = (fast_timing(env), Timing(period=160, spread=40, skew=60))
             for basis in (1, 0):
                 for p in RATES:
-                    n_rounds = int(rng.integers(2 * d + 1, 4 * d + 1))
-                    env.log.info(f"basis {'XZ'[basis]}, error rate {p:.1%}, {n_rounds} rounds")
-                    session = noise_session(env, basis, n_rounds, p, rng)
-                    await run_session(env, qmap, session, rng, timing, round_timeout(timing))
+                    for timing in profiles:
+                        n_rounds = int(rng.integers(2 * d + 1, 4 * d + 1))
+                        env.log.info(f"basis {'XZ'[basis]}, error rate {p:.1%}, {n_rounds} rounds, one every"
+                                     f" {timing.period} cycles")
+                        session = noise_session(env, basis, n_rounds, p, rng)
+                        await run_session(env, qmap, session, rng, timing, round_timeout(timing))
             await env.finish("error_rates")
 
         await env.run(steps(), max_cycles=400_000)
@@ -33,7 +37,8 @@ class ErrorRatesSequence(DecSequence):
 
 @pyuvm.test()
 class error_rates(DecTest):
-    """Noise sessions in both bases at error rates 0, 0.1%, 1% and 3%."""
+    """Noise sessions in both bases at error rates 0, 0.1%, 1% and 3%, with rounds
+    close together and with rounds spread wide over the sources."""
 
     sequence = ErrorRatesSequence
 
@@ -48,7 +53,7 @@ class RoundCountsSequence(DecSequence):
         async def steps():
             qmap = new_map(env, rng)
             timing = fast_timing(env)
-            counts = (1, d - 1, d, 2 * d, 2 * d + 1, 12 * d + 5)
+            counts = (1, d - 1, d, 2 * d, 2 * d + 1, 20 * d + 3)
             for index, n_rounds in enumerate(counts):
                 for basis in (index % 2, 1 - index % 2):
                     env.log.info(f"{n_rounds} rounds, basis {'XZ'[basis]}")
@@ -61,7 +66,7 @@ class RoundCountsSequence(DecSequence):
 
 @pyuvm.test()
 class round_counts(DecTest):
-    """N_ROUNDS of 1, D - 1, D, 2D, 2D + 1 and 12D + 5 in both bases at 1%."""
+    """N_ROUNDS of 1, D - 1, D, 2D, 2D + 1 and 20D + 3 in both bases at 1%."""
 
     sequence = RoundCountsSequence
 
@@ -207,6 +212,7 @@ class BackToBackSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
+            await env.write(rm.REG_IRQ_ENABLE, 1 << rm.ERR_END)
             for index in range(8):
                 basis = int(rng.integers(2))
                 n_rounds = int(rng.integers(1, 3 * d + 1))
@@ -218,7 +224,12 @@ class BackToBackSequence(DecSequence):
                              f" {timing.period}, data records {timing.data_delay or timing.period} cycles"
                              f" after the last round's")
                 session = noise_session(env, basis, n_rounds, 0.01, rng)
-                await run_session(env, qmap, session, rng, timing, round_timeout(timing), check=False)
+                await run_session(env, qmap, session, rng, timing, round_timeout(timing), check=index == 4)
+                if index == 4:
+                    # Clear END and the decode counter between two sessions
+                    await env.write(rm.REG_ERROR, 1 << rm.ERR_END)
+                    await env.write(rm.count_addr(rm.COUNT_DECODES), 0)
+                    await env.check_registers("after clearing END and DECODES")
             await env.finish("back_to_back")
 
         await env.run(steps(), max_cycles=120_000)
@@ -227,7 +238,8 @@ class BackToBackSequence(DecSequence):
 @pyuvm.test()
 class back_to_back(DecTest):
     """Eight sessions at 1%, each START written as soon as the previous end record
-    is taken, with varied sizes and timing, data records early in one of them."""
+    is taken, with varied sizes and timing, data records early in one of them,
+    and the END interrupt enabled, cleared and raised again."""
 
     sequence = BackToBackSequence
 
