@@ -38,79 +38,6 @@ module etq_dec_engine
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [N_STAB-1:0] row_bits_t;
   typedef logic [N_DIRS-1:0] dirs_t;
-  typedef logic [N_STAB-1:0][N_SPACE_DIRS-1:0][7:0] geometry_t;
-  typedef logic [N_STAB-1:0][N_SPACE_DIRS-1:0] space_bits_t;
-
-  typedef logic [N_STAB-1:0][1:0][7:0] position_t;
-
-  // Tabulate the geometry in one pass over the plaquettes. The package's per-stabilizer
-  // functions search the whole code on each call, which takes minutes to elaborate at D = 7
-  // and exceeds the constant evaluation step limit of lint.
-  function automatic position_t position_table();
-    position_t table_out;
-    int        k;
-    table_out = '0;
-    k = 0;
-    for (int row = 0; row <= D; row++) begin
-      for (int col = 0; col <= D; col++) begin
-        if (plaq_exists(D, STAB_TYPE, row, col)) begin
-          table_out[k][0] = 8'(row);
-          table_out[k][1] = 8'(col);
-          k++;
-        end
-      end
-    end
-    return table_out;
-  endfunction
-
-  function automatic geometry_t geometry_table(input bit neighbours);
-    position_t positions;
-    geometry_t table_out;
-    int        data_row;
-    int        data_col;
-    int        far_row;
-    int        far_col;
-    positions = position_table();
-    for (int k = 0; k < N_STAB; k++) begin
-      for (int d = 0; d < N_SPACE_DIRS; d++) begin
-        data_row = int'(positions[k][0]) - ((d == DIR_NW || d == DIR_NE) ? 1 : 0);
-        data_col = int'(positions[k][1]) - ((d == DIR_NW || d == DIR_SW) ? 1 : 0);
-        far_row = int'(positions[k][0]) + ((d == DIR_NW || d == DIR_NE) ? -1 : 1);
-        far_col = int'(positions[k][1]) + ((d == DIR_NW || d == DIR_SW) ? -1 : 1);
-        table_out[k][d] = 8'(NBR_NONE);
-        if (data_row >= 0 && data_row < D && data_col >= 0 && data_col < D) begin
-          if (!neighbours) begin
-            table_out[k][d] = 8'(data_row * D + data_col);
-          end else if (plaq_exists(D, STAB_TYPE, far_row, far_col)) begin
-            table_out[k][d] = 8'(stab_index(D, STAB_TYPE, far_row, far_col));
-          end else begin
-            table_out[k][d] = 8'(NBR_BOUNDARY);
-          end
-        end
-      end
-    end
-    return table_out;
-  endfunction
-
-  // The upper stabilizer owns a space edge, and a boundary edge is owned by its only one
-  function automatic space_bits_t owner_table();
-    geometry_t   neighbours;
-    space_bits_t table_out;
-    int          nbr;
-    neighbours = geometry_table(1'b1);
-    for (int k = 0; k < N_STAB; k++) begin
-      for (int d = 0; d < N_SPACE_DIRS; d++) begin
-        nbr = int'($signed(neighbours[k][d]));
-        table_out[k][d] = (nbr == NBR_BOUNDARY) || (nbr >= 0 && (d == DIR_SW || d == DIR_SE));
-      end
-    end
-    return table_out;
-  endfunction
-
-  localparam geometry_t NEIGHBOURS = geometry_table(1'b1);
-  localparam geometry_t QUBITS = geometry_table(1'b0);
-  localparam space_bits_t OWNERS = owner_table();
-
   // Window rows
   row_bits_t     [    WR-1:0]                               det_r;
   row_bits_t     [    WR-1:0]                               det_nxt;
@@ -310,11 +237,11 @@ module etq_dec_engine
   // Wire the array from the code geometry
   for (genvar r = 0; r < WR; r++) begin : g_row
     for (genvar k = 0; k < N_STAB; k++) begin : g_stab
-      localparam logic [N_DIRS-1:0] OWNED = {1'b1, r == 0, OWNERS[k]};
+      localparam logic [N_DIRS-1:0] OWNED = {1'b1, r == 0, stab_owned_dirs(D, STAB_TYPE, k)};
 
       // Space directions
       for (genvar d = 0; d < N_SPACE_DIRS; d++) begin : g_space
-        localparam int NBR = int'($signed(NEIGHBOURS[k][d]));
+        localparam int NBR = stab_nbr(D, STAB_TYPE, k, d);
         localparam int FAR = opposite_dir(d);
         if (NBR >= 0) begin : g_stab_nbr
           assign nbr_label[r][k][d]   = label[r][NBR];
@@ -426,7 +353,7 @@ module etq_dec_engine
   // Data qubit of each space edge
   for (genvar k = 0; k < N_STAB; k++) begin : g_edge_qubit
     for (genvar d = 0; d < N_SPACE_DIRS; d++) begin : g_dir
-      localparam int QUBIT = int'($signed(QUBITS[k][d]));
+      localparam int QUBIT = stab_data(D, STAB_TYPE, k, d);
       for (genvar q = 0; q < N_DATA; q++) begin : g_qubit
         assign edge_qubit[k][d][q] = (q == QUBIT);
       end

@@ -82,7 +82,7 @@ package etq_dec_pkg;
   } rec_kind_e;
 
   typedef struct packed {
-    logic [MAX_DATA-1:0] flips;
+    logic [MAX_DATA-1:0]  flips;
     logic [SESSION_W-1:0] session;
     logic [ROUND_W-1:0]   last_round;
     logic [ROUND_W-1:0]   first_round;
@@ -193,10 +193,11 @@ package etq_dec_pkg;
   endfunction
 
   // Plaquette (row, col), 0 to d each, covers data rows row-1..row and columns col-1..col
-  function automatic bit plaq_exists(input int d, input int stab_type, input int row, input int col);
+  function automatic bit plaq_exists(input int d, input int stab_type, input int row,
+                                     input int col);
     bit is_z;
     bit exists;
-    is_z = ((row % 2) == (col % 2));
+    is_z   = ((row % 2) == (col % 2));
     exists = 1'b0;
     if (row >= 0 && col >= 0 && row <= d && col <= d) begin
       if (stab_type == TYPE_Z) exists = is_z && row != 0 && row != d;
@@ -205,43 +206,27 @@ package etq_dec_pkg;
     return exists;
   endfunction
 
-  // Stabilizer index of a plaquette, numbered row-major within its type
+  // Stabilizer index of a plaquette, numbered row-major within its type. X rows hold
+  // (d - 1) / 2 plaquettes each and Z rows (d + 1) / 2, so the index has a closed form.
   function automatic int stab_index(input int d, input int stab_type, input int row, input int col);
-    int count;
     int index;
-    count = 0;
     index = NBR_NONE;
-    for (int r = 0; r <= d; r++) begin
-      for (int c = 0; c <= d; c++) begin
-        if (plaq_exists(d, stab_type, r, c)) begin
-          if (r == row && c == col) index = count;
-          count++;
-        end
-      end
+    if (plaq_exists(d, stab_type, row, col)) begin
+      if (stab_type == TYPE_X) index = row * ((d - 1) / 2) + (col - 1 - (row % 2)) / 2;
+      else index = (row - 1) * ((d + 1) / 2) + col / 2;
     end
     return index;
   endfunction
 
   function automatic int stab_row(input int d, input int stab_type, input int k);
-    int row;
-    row = NBR_NONE;
-    for (int r = 0; r <= d; r++) begin
-      for (int c = 0; c <= d; c++) begin
-        if (plaq_exists(d, stab_type, r, c) && stab_index(d, stab_type, r, c) == k) row = r;
-      end
-    end
-    return row;
+    return (stab_type == TYPE_X) ? k / ((d - 1) / 2) : 1 + k / ((d + 1) / 2);
   endfunction
 
   function automatic int stab_col(input int d, input int stab_type, input int k);
-    int col;
-    col = NBR_NONE;
-    for (int r = 0; r <= d; r++) begin
-      for (int c = 0; c <= d; c++) begin
-        if (plaq_exists(d, stab_type, r, c) && stab_index(d, stab_type, r, c) == k) col = c;
-      end
-    end
-    return col;
+    int row;
+    row = stab_row(d, stab_type, k);
+    if (stab_type == TYPE_X) return 2 * (k % ((d - 1) / 2)) + 1 + (row % 2);
+    return 2 * (k % ((d + 1) / 2)) + (row % 2);
   endfunction
 
   // Data qubit on a space direction of a stabilizer, or NBR_NONE
@@ -279,12 +264,20 @@ package etq_dec_pkg;
     return (nbr == NBR_BOUNDARY) || (nbr >= 0 && (dir == DIR_SW || dir == DIR_SE));
   endfunction
 
+  function automatic logic [N_SPACE_DIRS-1:0] stab_owned_dirs(input int d, input int stab_type,
+                                                              input int k);
+    logic [N_SPACE_DIRS-1:0] owned;
+    for (int dir = 0; dir < N_SPACE_DIRS; dir++) owned[dir] = stab_owns(d, stab_type, k, dir);
+    return owned;
+  endfunction
+
   function automatic logic [MAX_DATA-1:0] stab_support(input int d, input int stab_type,
                                                        input int k);
     logic [MAX_DATA-1:0] support;
     support = '0;
     for (int dir = 0; dir < N_SPACE_DIRS; dir++) begin
-      if (stab_data(d, stab_type, k, dir) != NBR_NONE) support[stab_data(d, stab_type, k, dir)] = 1'b1;
+      if (stab_data(d, stab_type, k, dir) != NBR_NONE)
+        support[stab_data(d, stab_type, k, dir)] = 1'b1;
     end
     return support;
   endfunction

@@ -84,29 +84,12 @@ module etq_dec_rounds
     return result;
   endfunction
 
-  // Stabilizer supports of both types, for the final row. They are found in one pass over the
-  // plaquettes, because a call of stab_support per stabilizer exceeds the constant evaluation
-  // limit of some tools at D = 7.
+  // Stabilizer supports of both types, for the final row
   typedef logic [N_STAB-1:0][N_DATA-1:0] supports_t;
 
   function automatic supports_t supports(input int stab_type);
     supports_t result;
-    int        k;
-    result = '0;
-    k = 0;
-    for (int row = 0; row <= D; row++) begin
-      for (int col = 0; col <= D; col++) begin
-        if (plaq_exists(D, stab_type, row, col)) begin
-          for (int data_row = row - 1; data_row <= row; data_row++) begin
-            for (int data_col = col - 1; data_col <= col; data_col++) begin
-              if (data_row >= 0 && data_row < D && data_col >= 0 && data_col < D)
-                result[k][data_row*D+data_col] = 1'b1;
-            end
-          end
-          k++;
-        end
-      end
-    end
+    for (int k = 0; k < N_STAB; k++) result[k] = N_DATA'(stab_support(D, stab_type, k));
     return result;
   endfunction
 
