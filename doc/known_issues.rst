@@ -13,19 +13,7 @@ make target that measures it (see the README).
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``test_dec_reset.reset_short`` (``dec_err_reset_short_small``,
-       ``dec_err_reset_short_large``)
-     - A decoder reset of one clock edge in mid-session makes the round
-       buffer's assertions ``a_rounds_in_order`` and ``a_bit_held`` fail at the
-       first edge after reset, which ends the simulator with an error. The
-       records and registers still match the model. The same test with a
-       reset of 40 edges (``reset_mid``) passes.
+No test fails.
 
 Weaknesses
 ----------

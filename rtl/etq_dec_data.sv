@@ -106,7 +106,7 @@ module etq_dec_data
 
   // Buffer rules
   a_bits_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> (arrived_r & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_clear |=> (arrived_r & $past(
       arrived_r
   )) == $past(
       arrived_r

@@ -423,7 +423,7 @@ module etq_dec_engine
 
   // Rows are offered until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-    i_row_valid && !o_row_ready |=> i_row_valid && $stable(
+    i_rst_n && i_row_valid && !o_row_ready |=> i_row_valid && $stable(
       i_row_defects
   ) && $stable(
       i_row_last
@@ -447,7 +447,7 @@ module etq_dec_engine
 
   // Commit fields held with the valid
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-    o_commit_valid && !i_commit_ready |=> $stable(
+    i_rst_n && o_commit_valid && !i_commit_ready |=> $stable(
       o_commit_flips
   ) && $stable(
       o_commit_rows

@@ -172,7 +172,7 @@ module etq_dec_engine_ctrl
 
   // Commit held until taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit_valid_r && !i_commit_ready && !i_session_start |=> commit_valid_r);
+    i_rst_n && commit_valid_r && !i_commit_ready && !i_session_start |=> commit_valid_r);
 
   // Exactly one commit per decode, and a decode only with no commit waiting
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -192,7 +192,7 @@ module etq_dec_engine_ctrl
     phase_nxt == PHASE_GROW && phase_r != PHASE_GROW |->
       phase_r == PHASE_PARITY || phase_r == PHASE_FLOOD);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_r == PHASE_GROW |=> phase_r == PHASE_FLOOD || phase_r == PHASE_FLIP ||
+    i_rst_n && phase_r == PHASE_GROW |=> phase_r == PHASE_FLOOD || phase_r == PHASE_FLIP ||
       phase_r == PHASE_IDLE);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
     phase_nxt == PHASE_PEEL && phase_r != PHASE_PEEL |-> phase_r == PHASE_PARITY);

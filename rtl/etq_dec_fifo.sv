@@ -81,7 +81,7 @@ module etq_dec_fifo #(
   // Output handshake
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_out_valid && !i_out_ready && !i_clear |=> o_out_valid && $stable(
+      i_rst_n && o_out_valid && !i_out_ready && !i_clear |=> o_out_valid && $stable(
       o_out_data
   ));
 

@@ -138,7 +138,7 @@ module etq_dec_intake
 
   for (genvar q = 0; q < N_QUBITS; q++) begin : g_check
     a_unmapped_quiet :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_map_mapped[q] |=> !pick_valid_r[q]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_map_mapped[q] |=> !pick_valid_r[q]);
   end
 
 endmodule

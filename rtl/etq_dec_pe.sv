@@ -235,10 +235,10 @@ module etq_dec_pe
       (parent_nxt != parent_r)));
 
   // Growth changes only in the grow phase, keys only in the flood
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_grow && !i_clear |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_grow && !i_clear |=> $stable(
       growth_r
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flood && !i_clear |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_flood && !i_clear |=> $stable(
       label_r
   ) && $stable(
       dist_r

@@ -512,7 +512,7 @@ module etq_dec_rounds
 
   // Rounds complete in order, one at a time
   a_rounds_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_session_start |=> r0_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_session_start |=> r0_r == $past(
       r0_r
   ) || r0_r == $past(
       r0_r
@@ -529,7 +529,7 @@ module etq_dec_rounds
   for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_check_slot
     a_bit_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_session_start && !advance |=> (have_r[j] & $past(
+        i_rst_n && !i_session_start && !advance |=> (have_r[j] & $past(
         have_r[j]
     )) == $past(
         have_r[j]
@@ -548,7 +548,7 @@ module etq_dec_rounds
   for (genvar t = 0; t < N_TYPES; t++) begin : g_check_type
     a_row_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_row_valid[t] && !i_row_ready[t] && !i_session_start |=>
+        i_rst_n && o_row_valid[t] && !i_row_ready[t] && !i_session_start |=>
         o_row_valid[t] && $stable(
         o_row_defects[t]
     ) && $stable(
