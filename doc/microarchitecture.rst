@@ -279,3 +279,120 @@ by one cycle, ORs the two and carries the result to cycle ``T`` through
 ``o_stop`` as ``i_stop``. In the stop cycle it counts the entry for the stop
 word and clears every later one, and it drops a branch collision raised in the
 stop cycle, because that start is for a word after the stop word too.
+
+Decoder
+-------
+
+The decoder (``etq_dec_top``) is a separate block with its own registers. Its
+types, record layouts, register offsets and the code geometry are in
+``etq_dec_pkg``. The geometry is computed at elaboration by constant functions
+of ``D`` (``stab_index``, ``stab_row``, ``stab_col``, ``stab_data``,
+``stab_nbr``, ``stab_owns``, ``stab_support``, ``logical_support``), which
+have closed forms so that the large build elaborates quickly. The decoder
+specification (``doc/decoder_interface.rst``) says what the ports do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``etq_dec_intake``
+     - Registered input fields, per-qubit slot selection, sequence offset
+   * - ``etq_dec_rounds``, ``etq_dec_data``, ``etq_dec_count``,
+       ``etq_dec_fifo``
+     - Four rounds in assembly, classification, fills and timers, the data
+       row, detector rows and their FIFOs, event counts
+   * - ``etq_dec_engine``, ``etq_dec_engine_ctrl``, ``etq_dec_pe``
+     - One engine per type: the window of ``2D`` rows of processing elements,
+       the phase controller, the change and odd reductions, commit and slide
+   * - ``etq_dec_frame``
+     - Session state, both frames, commit and end records, session flags
+   * - ``etq_dec_out``
+     - Eight-record output staging and DROP
+   * - ``etq_dec_regs``
+     - AXI4-Lite registers on ``etq_regs_axi``, the qubit map, counters,
+       sticky errors and the interrupt
+
+Intake and rounds
+^^^^^^^^^^^^^^^^^
+
+``etq_dec_intake`` takes three cycles. The first stage registers 19 bits of
+every slot (sequence number, state, ABORTED and a filled bit, which is set only
+for a slot of a taken transfer while a session runs). The slot table is padded
+to ``2^(SRC_IDX_W + SLOT_IDX_W)`` entries, so the map's ``{SOURCE, SLOT}``
+indexes it directly, and the second stage is the registered per-qubit
+selection. The third stage registers the offset.
+
+``etq_dec_rounds`` classifies each ancilla record twice in its first stage,
+against ``R0`` and against ``R0 + 1``, with 15-bit compares on registered
+``R0`` and rounds-left values. The second stage picks the answer by whether
+``R0`` advanced in the cycle before, then in one cycle places the record or
+counts it, fills the missing earlier rounds, starts the timers, applies a
+timeout fill to ``R0`` and completes ``R0``. Position 0 of the four round
+slots always holds ``R0``, and the slots shift down on each completion. The
+all-ancillas-in AND of ``R0`` is formed from registered arrival bits for both
+possible ``R0`` values, because a registered AND would let ``R0`` lag the
+completing record by two cycles and misjudge a resend. Each timer's compare is
+registered as an expired flag. Records that the intake took in a session are
+processed even after STOP. The data row (``etq_dec_data``) has its own timer
+and a registered all-bits-in AND. Event bits are summed by ``etq_dec_count``
+in a two-stage grouped tree.
+
+A record transferred in cycle ``h`` is placed in ``h + 4``, its completed row
+enters the FIFO in ``h + 5`` and is valid at the engine in ``h + 6``. The final
+row is valid at the engine in ``h + 8`` after the last data record. A timeout
+fill happens ``ROUND_TIMEOUT + 5`` cycles after the record that started the
+timer.
+
+Window engine
+^^^^^^^^^^^^^
+
+Every processing element holds its key (label and dist, ``key_width(D)`` bits
+each), a one-hot parent, its subtree parity, its odd bit, a change flag and the
+two-bit growth of the edges it owns. Its id and owned edges are constant input
+ports, so every element is the same module. The flood step takes one cycle
+and is not pipelined. The element compares all 15 pairs of neighbour keys at
+once to find a one-hot winner and compares that against its start key, so the
+least of seven costs one compare delay and a select. The parent is recomputed
+in every flood cycle and counts as a flood register in the change flag. Rows
+that are not loaded read as key (0, 0), which is the boundary, so the top row
+needs no select in the flood path.
+
+The controller runs PARITY (with the odd copy), then GROW for one cycle, FLOOD
+and PARITY again, until PARITY settles with no odd vertex, then PEEL and FLIP.
+The first PARITY needs no flood before it, and a FLOOD that changed nothing
+goes straight back to GROW. The change and odd bits reach the controller
+through registered reductions per element, per row and over the array
+(``REDUCE_STAGES = 3``), and results that belong to cycles before a phase began
+are dropped, so every phase lasts its iterations plus four cycles. Each row has
+its own copy of the phase and clear registers, driven from the controller's
+next phase and kept apart in synthesis, to cut the fan-out.
+
+PEEL registers each row's flips (masked to the committed rows) and the toggles
+across the commit line. FLIP xors the rows into the commit registers and slides
+the window in the same cycle. Loading resumes while the commit waits for the
+frame unit, and the next decode waits until the commit is accepted. The
+decode-cycle counter is 0 in the first PARITY cycle, the peel is never decided
+before count 8, and an overrun is taken when the count reaches a non-zero
+``DECODE_LIMIT`` and is at least 8. At ``D = 7`` a decode took 14 to 39
+cycles at 0.1% and 25 to 120 cycles at 1% on the engine bench
+(``dec_engine_*_large``, case ``decode_cycles``).
+
+Frames, records and registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``etq_dec_frame`` takes one commit a cycle, the X engine first, xors its flips
+into that type's frame and forms the commit record. The rounds and logical
+flip of each type are formed ahead of the selection. It holds the session
+state (idle, running, stopping). The engines start decodes only while the
+session runs. After STOP or BACKLOG the frame unit waits two stopping cycles
+before it reads the engines' busy outputs, so a decode started in the last
+running cycle is seen, and forms the end record once neither engine is busy and
+no commit is pending. Records go to ``etq_dec_out`` at most one a cycle.
+
+``etq_dec_regs`` decodes the address while the read address is taken and
+selects the map, counter and frame words in that cycle, then the short global
+words a cycle later, to meet the read answer in ``R + 2``. Counters add each
+step as a short low sum and a high part incremented ahead of its carry, so
+saturation waits for no full-width carry. START and STOP reach the frame unit
+as one-cycle pulses in the cycle after the CTRL write.
