@@ -27,8 +27,10 @@ if [ -n "${ETQ_RANDOM_INIT:-}" ]; then
   random_init=(--two-state=random:"$ETQ_RANDOM_INIT" --two-state-module "$top")
 fi
 
+# End the run at the first error, so that a failed design assertion stops the
+# test at once and cocotb fails it, instead of running on to the time limit
 rm -f "$COCOTB_RESULTS_FILE"
 echo "sim_cocotb: $top with $modules in $build"
 cd "$build"
-poppy sim "$@" ${random_init[@]+"${random_init[@]}"} --top "$top" --timescale 1ns/1ps \
+poppy sim --stop-after-errors 1 "$@" ${random_init[@]+"${random_init[@]}"} --top "$top" --timescale 1ns/1ps \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)"
