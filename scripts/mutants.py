@@ -33,6 +33,7 @@ CODE = ("Old text", "New text")
 # test. A file mapped to None holds no drawable logic.
 SEQ, REGS, PLAYER = "sequencer_small", "top_control_regs_small", "player_random"
 DEC_ENGINE, DEC_TOP, DEC_OUT = "dec_engine_x_small", "dec_error_rates_small", "dec_output_stalls_small"
+DEC_COUNT, DEC_REGS = "dec_err_stale_small", "dec_err_registers_small"
 UNITS = {
     "etq_top.sv": None,
     "etq_dec_top.sv": None,
@@ -64,7 +65,7 @@ UNITS = {
     "etq_dec_rounds.sv": ("decoder rounds", "// Rounds complete in order, one at a time", "control", DEC_TOP),
     "etq_dec_fifo.sv": ("decoder fifo", "// Occupancy", "control", DEC_TOP),
     "etq_dec_data.sv": ("decoder data", "// Buffer rules", "datapath", DEC_TOP),
-    "etq_dec_count.sv": ("decoder count", None, "datapath", DEC_TOP),
+    "etq_dec_count.sv": ("decoder count", None, "datapath", DEC_COUNT),
     "etq_dec_engine.sv": ("decoder engine", "// The row copies follow the controller's phase", "datapath", DEC_ENGINE,
                           ("// Load rows while idle, slide after each commit", "control", DEC_ENGINE),
                           ("// Register the edges of the window as loaded", "datapath", DEC_ENGINE)),
@@ -74,7 +75,7 @@ UNITS = {
                          DEC_OUT),
     "etq_dec_out.sv": ("decoder output", "// Stream rules, with the reset sampled in the antecedent so that a short "
                        "reset ends the offer", "control", DEC_OUT),
-    "etq_dec_regs.sv": ("decoder registers", "// Control pulses", "control", DEC_OUT),
+    "etq_dec_regs.sv": ("decoder registers", "// Control pulses", "control", DEC_REGS),
 }
 
 
