@@ -148,6 +148,13 @@ Weaknesses
        commit is offered, and ``o_done`` high within eight cycles after the
        last commit is taken and low before it. A design that reads these
        ports differently fails those checks and not the commit checks.
+   * - Test cases after a failed design assertion
+     - The simulator ends a run at its first error, so a failed design
+       assertion stops the test at once instead of running on to the time
+       limit. The test cases of the same manifest entry that had not run yet
+       are then reported as failed without running, and a test case listed in
+       ``dv/known_failures.txt`` that trips an assertion takes the later cases
+       of its entry down with it.
    * - Timebase assertion after 2^61 words
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
