@@ -7,8 +7,32 @@ gives the reason. Tests that are expected to fail are also listed, one per
 line, in ``dv/known_failures.txt``, which ``make test`` reads so that they are
 reported as known failures and do not fail the run.
 
-Every feature of the requirements is built, and every target is met by the
-make target that measures it (see the README).
+Every feature of the sequencer is built, and every target is met by the make
+target that measures it (see the README). The decoder's RTL and its top-level
+tests are complete, and its targets are met, but its sign-off steps are not
+all built yet (below).
+
+Not built yet
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Reason
+   * - Decoder coverage
+     - ``make coverage`` measures the sequencer's RTL only. The decoder's
+       lines, branches and cover points are not measured yet.
+   * - Decoder proofs
+     - ``make formal`` holds no proof of the decoder yet (round order, records
+       in against records placed and counted, one commit per decode, one end
+       record per session, phase bounds, stream stability). The decoder's
+       concurrent assertions run in every decoder simulation.
+   * - Decoder layout and gate-level run
+     - ``make pnr`` and ``make gatesim`` take the sequencer only. The decoder
+       is synthesized and timed (``make synth``) but not placed, routed or
+       proved equal to its RTL.
 
 Failing tests
 -------------
@@ -159,3 +183,22 @@ Weaknesses
      - The timebase asserts that ``W`` stays below the first pre-roll word
        outside the pre-roll. A single run of 2^61 - 16 words (about 150
        years) would break it.
+   * - Length of the scripts
+     - A review asked for the scripts (``scripts/``, ``tools/``,
+       ``formal/run.py`` and the Makefile) to be cut to about half of their
+       3,000 lines and ``scripts/mutants.py`` to about 400. Two passes brought
+       them to about 2,050 lines and the mutant script to about 560. What is
+       left of the mutant script is the line scanner and the fault operators,
+       which must keep drawing the same lines and faults for the committed
+       table, and the checks of each run.
+   * - Decoder system test
+     - ``dec_system_small`` feeds one decoder input from a real small
+       sequencer with normal sessions only. Lost, aborted, late and duplicate
+       records, timeouts, STOP, reset and output stalls are tested with the
+       source agents alone.
+   * - Engine geometry tie-breaks
+     - The model's own checks prove that every committed correction clears its
+       window's defects and compare its failure rate with matching. That the
+       correction is the specification's exact one (its parent order and
+       growth) rests on the model being written from the specification and on
+       the exact comparison with the design in every decoder test.
