@@ -255,7 +255,7 @@ class OutputStallsSequence(DecSequence):
             qmap = new_map(env, rng)
             timing = fast_timing(env)
             patterns = (("stall", dict(stall=1 << 30)), ("random", dict(rng=rng, low=0.7)),
-                        ("bursts", dict(stall=600, period=700)))
+                        ("bursts", dict(stall=1500, period=1600)))
             for kind, options in patterns:
                 env.log.info(f"output tready pattern {kind}")
                 env.set_ready(kind, **options)
