@@ -305,7 +305,7 @@ class DecEnv(uvm_env):
         reads = sum(1 for r in self.predictor.reads)
         log.info(f"{name}: {self.sources.monitor.records} input records in {self.sources.monitor.transfers}"
                  f" transfers, {self.predictor.model.counters()['DECODES']} decodes in the model")
-        log.info(f"target: exact agreement, {name}: {commits} commit records and {ends} end records matched,"
+        log.info(f"target: exact agreement, {name}: {commits} commit records and {ends} end records checked,"
                  f" {dropped} dropped, {reads} register reads, {len(failures)} mismatches")
         assert not failures, f"{len(failures)} mismatches against the model"
         return records
