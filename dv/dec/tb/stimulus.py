@@ -2,8 +2,6 @@
 
 from dataclasses import dataclass, field
 
-import numpy as np
-
 from dec_model import regmap as rm
 from dec_model.geometry import TYPES, parity
 
