@@ -21,11 +21,13 @@ class ErrorRatesSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            profiles = (fast_timing(env), Timing(period=160, spread=40, skew=60))
+            wide = Timing(period=160, spread=40, skew=60)
+            profiles = ((fast_timing(env), 2 * d + 1, 4 * d), (wide, 2 * d + 1, 4 * d),
+                        (fast_timing(env), 8 * d, 10 * d))
             for basis in (1, 0):
                 for p in RATES:
-                    for timing in profiles:
-                        n_rounds = int(rng.integers(2 * d + 1, 4 * d + 1))
+                    for timing, shortest, longest in profiles:
+                        n_rounds = int(rng.integers(shortest, longest + 1))
                         env.log.info(f"basis {'XZ'[basis]}, error rate {p:.1%}, {n_rounds} rounds, one every"
                                      f" {timing.period} cycles")
                         session = noise_session(env, basis, n_rounds, p, rng)
@@ -37,8 +39,9 @@ class ErrorRatesSequence(DecSequence):
 
 @pyuvm.test()
 class error_rates(DecTest):
-    """Noise sessions in both bases at error rates 0, 0.1%, 1% and 3%, with rounds
-    close together and with rounds spread wide over the sources."""
+    """Noise sessions in both bases at error rates 0, 0.1%, 1% and 3%: short ones
+    with rounds close together and with rounds spread wide over the sources,
+    and long ones of 8D to 10D rounds."""
 
     sequence = ErrorRatesSequence
 
