@@ -54,7 +54,9 @@ def report(env, run):
         return
     flags = run.end >> 32 & 0xFFFF
     outcome = run.end >> 3 & 1
-    agrees = "" if model_end is None else (" (model agrees)" if model_end.outcome == outcome else " (model differs)")
+    agrees = ""
+    if model_end is not None:
+        agrees = " (model agrees)" if model_end.outcome == outcome else " (model differs)"
     truth = getattr(session, "true_logical", None)
     env.log.info(f"session {run.number}: basis {'XZ'[session.basis]}, {session.n_rounds} rounds,"
                  f" {run.schedule.count()} records, outcome {outcome}{agrees}, prepared {truth},"
