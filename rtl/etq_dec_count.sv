@@ -55,4 +55,13 @@ module etq_dec_count #(
     else o_sum <= total_sum(group_r);
   end
 
+  // Sum width holds every input at its largest
+  localparam longint MAX_SUM = longint'(N_IN) * ((longint'(1) << IN_W) - 1);
+
+  if (MAX_SUM >= (longint'(1) << OUT_W)) begin : g_width_check
+    $error("event count is too narrow for its inputs");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) longint'(o_sum) <= MAX_SUM);
+
 endmodule
