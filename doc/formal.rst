@@ -249,7 +249,7 @@ and outcome rules built into the inputs, and reset in the first step only).
 Run with ``python3 formal/run.py --filter '^queues$'`` at the same time as the
 earlier harness on a loaded machine (load average 13 to 19 on 8 cores), it
 took 82 s and 83 s in two runs where the earlier harness took 199 s and 214 s.
-Its last step had 127,440 variables and 98,812 conflicts against 278,575 and
+In the last CI run on 8 cores it took 65 s, and ``branch`` 169 s. Its last step had 127,440 variables and 98,812 conflicts against 278,575 and
 115,998. On copies of the design, the skip continuation placed one instruction
 too far still failed ``a_order`` at step 12, and a WINDOW from the pending list
 placed on the next sample still failed ``a_own_sample`` at step 7.

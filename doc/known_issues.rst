@@ -99,12 +99,9 @@ Weaknesses
        proof takes one tone and eight live table entries, the queue proof
        stops at 13 steps, and the result stream (14 steps) and result path
        (16 steps) proofs see drops and long backlogs only in their cover runs.
-       The queue proof took 340 s of its 420 s time-out in a CI run with a
-       layout run sharing the machine (236 s without it). Its smaller harness
-       took 82 s and 83 s where the earlier one took 199 s and 214 s, run in
-       pairs on the same loaded machine. By that ratio those CI runs would
-       take about 100 s and 140 s, but the smaller harness has not yet run in
-       CI.
+       The queue proof's smaller harness took 65 s of its 420 s time-out in
+       the last CI run on 8 cores (``make formal``), where the earlier harness
+       had taken 236 s to 340 s.
    * - Arm and queue rules in simulation
      - The queue reference bound into the top-level tests follows the push
        order but not the issue cycles, so it does not check LEVEL, the rate
