@@ -162,13 +162,12 @@ Weaknesses
        that fills a little early or late is not caught, only one that fills
        before ``2D`` rows were pushed.
    * - Decode engine status ports
-     - The specification does not define the engine's ports. The engine bench
-       takes ``i_stop`` as a level held until the next session start,
-       expects ``o_busy`` high from the third cycle after a decode's last row
-       is taken (or after the previous commit is taken, if later) until its
-       commit is offered, and ``o_done`` high within eight cycles after the
-       last commit is taken and low before it. A design that reads these
-       ports differently fails those checks and not the commit checks.
+     - The engine bench was written before the engine's control ports were
+       described in the microarchitecture guide. It checks ``o_busy`` high
+       from the third cycle after a decode's last row is taken (or after the
+       previous commit is taken, if later) until the commit is offered, and
+       ``o_done`` high within eight cycles after the last commit is taken and
+       low before it, which is looser than the guide's rules.
    * - Test cases after a failed design assertion
      - The simulator ends a run at its first error, so a failed design
        assertion stops the test at once instead of running on to the time

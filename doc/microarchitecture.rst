@@ -378,6 +378,17 @@ before count 8, and an overrun is taken when the count reaches a non-zero
 cycles at 0.1% and 25 to 120 cycles at 1% on the engine bench
 (``dec_engine_*_large``, case ``decode_cycles``).
 
+The engine's control ports follow these rules. ``i_session_start`` is a
+one-cycle pulse that empties the window and clears the toggles, the commit and
+``o_done``, and rows may be offered from the next cycle. ``i_stop`` is a level
+(the top drives it from the session not running), and no decode starts while
+it is high, but a decode in progress runs to its commit. ``i_time_boundary``
+and ``i_decode_limit`` hold through a session. ``o_commit_rows`` is the
+number of rows committed. ``o_busy`` is high from the first cycle of a
+decode's first phase until its commit is taken, and ``o_done`` rises in the
+cycle after the commit of the type's last decode is taken and stays high until
+the next session start.
+
 Frames, records and registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
