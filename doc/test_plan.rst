@@ -65,6 +65,51 @@ The corner cases named by the requirements are covered by
 ``test_half_band_frequency``, ``test_full_scale_longest_window`` (all in
 ``top_readout_*``) and ``stream_stall_at_decision`` (``top_feedback_corner_*``).
 
+Decoder
+-------
+
+The decoder is verified by cocotb tests on a harness of ``etq_dec_top`` that
+compare every commit record, end record, frame and register read with the
+decoder model in ``dv/dec_model``, written from the decoder specification. The
+model has checks of its own that take their expected values from elsewhere.
+``make coverage`` does not measure the decoder yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requirement
+     - Tests (manifest entries)
+   * - Every commit record, frame bit and logical outcome exact at error rates
+       from 0 to 3%, both bases
+     - ``dec_error_rates_*``, and the scoreboards of every decoder test
+   * - Round counts of 1, ``D - 1``, ``D``, ``2D``, ``2D + 1`` and many
+     - ``dec_round_counts_*``
+   * - One data error on each data qubit, one measurement error on each
+       ancilla in the first, middle and last round, errors across the commit
+       boundary
+     - ``dec_data_errors_*``, ``dec_measurement_errors_*``,
+       ``dec_commit_boundary_*``
+   * - Sessions back to back, output stalls with DROP counted
+     - ``dec_back_to_back_*``, ``dec_output_stalls_*``
+   * - Every error case of the specification, STOP, START after an end
+       record, ``N_ROUNDS = 0``, reset alone in mid-session, an access in the
+       first cycle after reset, a random initial state
+     - ``dec_err_*`` (``dv/dec/errors/README.rst``)
+   * - The register map and sequence numbers at the mod-2^16 edges
+     - ``dec_err_registers_*``, ``dec_err_sequence_edges_*``
+   * - The review cases D1 to D5
+     - See the review table (``doc/design_review.rst``)
+   * - The window decode alone, with random and hard defect patterns
+     - ``dec_engine_x_*``, ``dec_engine_z_*``
+   * - A sequencer's real result stream
+     - ``dec_system_small``
+   * - Throughput and latency targets
+     - ``dec_throughput_large``, ``dec_latency_large``
+   * - Code geometry against stim, corrections that clear their defects,
+       failure rate against PyMatching
+     - The pytest checks of ``dv/dec_model``, run by ``make test``
+
 Coverage
 --------
 
