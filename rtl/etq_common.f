@@ -18,6 +18,7 @@ etq_branch.sv
 etq_pulse_player.sv
 etq_result_stream.sv
 etq_regs_axi.sv
+etq_sat_count.sv
 etq_regs_counters.sv
 etq_regs_env.sv
 etq_regs.sv

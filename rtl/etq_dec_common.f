@@ -1,6 +1,7 @@
 etq_pkg.sv
 etq_dec_pkg.sv
 etq_regs_axi.sv
+etq_sat_count.sv
 etq_dec_regs.sv
 etq_dec_intake.sv
 etq_dec_fifo.sv

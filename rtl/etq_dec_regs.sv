@@ -73,7 +73,6 @@ module etq_dec_regs
   localparam int MAP_IDX_W = $clog2(N_QUBITS);
   localparam int MAP_WORDS = 2 ** MAP_IDX_W;
   localparam int STEP_W = EVENT_W;
-  localparam int HIGH_W = AXI_DATA_W - STEP_W;
 
   // Global registers by word
   localparam logic [GLOBAL_IDX_W-1:0] GLOBAL_ID = DREG_ID[GLOBAL_TOP-1:WORD_LSB];
@@ -355,21 +354,17 @@ module etq_dec_regs
     count_clear[k] = global_write && write_global == GLOBAL_IDX_W'(COUNT_FIRST + k);
   end
 
-  // Add each step as a short low sum and a high part incremented ahead of its carry, so
-  // saturation waits for no full-width carry. A clear wins over the step of the same cycle.
+  // Add each step, saturating, with a clear winning over the step of the same cycle
   for (genvar k = 0; k < DEC_COUNTERS; k++) begin : g_count
-    logic [STEP_W:0] low_sum;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_next;
-    logic overflow;
-    logic [AXI_DATA_W-1:0] sum;
-
-    assign low_sum = {1'b0, count_r[k][STEP_W-1:0]} + {1'b0, step_r[k]};
-    assign high = count_r[k][AXI_DATA_W-1:STEP_W];
-    assign high_next = high + HIGH_W'(1);
-    assign overflow = &high && low_sum[STEP_W];
-    assign sum = {low_sum[STEP_W] ? high_next : high, low_sum[STEP_W-1:0]};
-    assign count_nxt[k] = (sum | {AXI_DATA_W{overflow}}) & ~{AXI_DATA_W{count_clear[k]}};
+    etq_sat_count #(
+        .COUNT_W(AXI_DATA_W),
+        .STEP_W (STEP_W)
+    ) u_count (
+        .i_count(count_r[k]),
+        .i_step (step_r[k]),
+        .i_clear(count_clear[k]),
+        .o_count(count_nxt[k])
+    );
   end
 
   always_ff @(posedge i_clk) begin

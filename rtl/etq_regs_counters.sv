@@ -36,8 +36,6 @@ module etq_regs_counters
 
   localparam int EVENT_MAX_W = MAX_TONES * SAMPLES_PER_WORD;
   localparam int STEP_W = $clog2(EVENT_MAX_W + 1);
-  localparam int LOW_W = STEP_W;
-  localparam int HIGH_W = AXI_DATA_W - LOW_W;
 
   // Add the bits as a balanced tree
   function automatic logic [STEP_W-1:0] count_ones(input logic [EVENT_MAX_W-1:0] bits);
@@ -120,22 +118,17 @@ module etq_regs_counters
   // Let a clear win over the registered step, so it drops every event from before the write
   assign error_nxt = (error_r | raise) & ~i_error_clear;
 
-  // Add each step as a short low sum and a high part incremented ahead of its carry. Only
-  // all-ones high bits can overflow, so saturation waits for no full-width carry. A clear wins
-  // here as it does for ERROR.
+  // Add each step, saturating, with a clear winning as it does for ERROR
   for (genvar k = 0; k < COUNTERS; k++) begin : g_count
-    logic [LOW_W:0] low_sum;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] high_next;
-    logic overflow;
-    logic [AXI_DATA_W-1:0] sum;
-
-    assign low_sum = {1'b0, count_r[k][LOW_W-1:0]} + (LOW_W + 1)'(step_r[k]);
-    assign high = count_r[k][AXI_DATA_W-1:LOW_W];
-    assign high_next = high + HIGH_W'(1);
-    assign overflow = &high && low_sum[LOW_W];
-    assign sum = {low_sum[LOW_W] ? high_next : high, low_sum[LOW_W-1:0]};
-    assign count_nxt[k] = (sum | {AXI_DATA_W{overflow}}) & ~{AXI_DATA_W{i_count_clear[k]}};
+    etq_sat_count #(
+        .COUNT_W(AXI_DATA_W),
+        .STEP_W (STEP_W)
+    ) u_count (
+        .i_count(count_r[k]),
+        .i_step (step_r[k]),
+        .i_clear(i_count_clear[k]),
+        .o_count(count_nxt[k])
+    );
   end
 
   always_ff @(posedge i_clk) begin

@@ -45,6 +45,7 @@ UNITS = {
     "etq_regs.sv": ("registers", None, "control", REGS),
     "etq_regs_axi.sv": ("registers", "// Handshake rules", "control", REGS),
     "etq_regs_counters.sv": ("registers", None, "control", REGS),
+    "etq_sat_count.sv": ("registers", None, "control", REGS),
     "etq_regs_env.sv": ("registers", "// Checks", "control", REGS),
     "etq_result_stream.sv": ("result stream", "// Stream rules", "control", "readout_stream_small"),
     "etq_boxcar.sv": ("boxcar", "// Terms of the checks", "control", "boxcar_random",
