@@ -102,6 +102,11 @@ model has checks of its own that take their expected values from elsewhere.
      - See the review table (``doc/design_review.rst``)
    * - The window decode alone, with random and hard defect patterns
      - ``dec_engine_x_*``, ``dec_engine_z_*``
+   * - Boundary in space and in time, odd clusters merging, many growth
+       steps, DECODE_LIMIT at a decode's length, a full detector-row FIFO, a
+       full output staging, STOP with ``N_ROUNDS > 0``, shared and unmapped
+       slots, the session number wrap
+     - ``dec_closure_*`` (``dv/dec/closure/README.rst``)
    * - A sequencer's real result stream
      - ``dec_system_small``
    * - Throughput and latency targets
