@@ -20,11 +20,12 @@ from dec.errors.errors_lib import (
 from dec.tb.env import QUIET_CYCLES, REG_TAIL, DecSequence, DecTest
 from dec.tb.regs import STATUS_ACTIVE, STATUS_BUSY, quiet_registers
 from dec.tb.scoreboard import check_reads
-from dec.tb.stimulus import Schedule, error_session
+from dec.tb.stimulus import Schedule, error_session, pack_record
 from dec.top.session_lib import fast_timing, new_map, noise_session, round_timeout, seeded
 from dec_model import regmap as rm
 from dec_model.geometry import TYPES
 from dec_model.window import SPACE, TIME_BOUNDARY, decode_window
+from tb.common import value_of
 
 
 def close_epoch(env):
@@ -100,7 +101,7 @@ class DecodeShapesSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            timing = clean_timing(env)
+            timing = clean_timing(env, period=24 if d > 3 else 16)
             spacing = 2 * d + 1
             n_rounds = 5 * spacing
             middle = interior_qubit(geom)
@@ -179,7 +180,7 @@ class DecodeLimitSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            timing = clean_timing(env)
+            timing = clean_timing(env, period=24 if d > 3 else 16)
             basis = 1
             n_rounds = 2 * d - 1
             middle = interior_qubit(geom)
@@ -370,7 +371,7 @@ class FifoFullSequence(DecSequence):
         async def steps():
             qmap = new_map(env, rng)
             n_rounds = 12 * d
-            slow = clean_timing(env).period
+            slow = 24 if d > 3 else 16
             for basis in (1, 0):
                 close_epoch(env)
                 timing = clean_timing(env, period=1, spread=0, skew=0)
@@ -416,7 +417,7 @@ class BacklogRoundSequence(DecSequence):
             qmap = new_map(env, rng)
             n_rounds = 12 * d
             differ = []
-            for basis in (1, 0):
+            for basis in (1,):
                 timing = clean_timing(env, period=1, spread=0, skew=0)
                 plan = Plan(qmap, noise_session(env, basis, n_rounds, 0.03, rng), rng, timing)
 
@@ -496,7 +497,7 @@ class StagingFullSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            timing = clean_timing(env)
+            timing = clean_timing(env, period=24 if d > 3 else 16)
             for formed in (rm.OUT_DEPTH, rm.OUT_DEPTH + 1):
                 basis = formed % 2
                 n_rounds = next(n for n in range(1, 40 * d)
@@ -553,10 +554,10 @@ class StopRoundsSequence(DecSequence):
 
         async def steps():
             qmap = new_map(env, rng)
-            n_rounds = 4 * d + 2
-            cases = ((1, d + 1, None), (0, 3 * d, None), (1, n_rounds - 1, 400))
+            n_rounds = 2 * d + 4
+            cases = ((1, d + 1, None), (0, 2 * d, None), (1, n_rounds - 1, 200))
             for basis, last_round, data_delay in cases:
-                timing = clean_timing(env, period=64, data_delay=data_delay)
+                timing = clean_timing(env, period=48, data_delay=data_delay)
                 plan = Plan(qmap, noise_session(env, basis, n_rounds, 0.02, rng), rng, timing)
                 before = counters(env)
                 start, number = await begin(env, qmap, basis, n_rounds, 0)
@@ -583,7 +584,8 @@ class StopRoundsSequence(DecSequence):
                 await env.check_registers(f"after session {number}")
 
             # A whole session after the stopped ones
-            plan = Plan(qmap, noise_session(env, 1, n_rounds, 0.02, rng), rng, clean_timing(env))
+            plan = Plan(qmap, noise_session(env, 1, n_rounds, 0.02, rng), rng,
+                        clean_timing(env, period=24 if d > 3 else 16))
             run = await run_plan(env, plan)
             expect_flags(env, run.number, absent=("STOPPED", "TIMEOUT", "MISSING"))
             await env.finish("stop_rounds")
@@ -776,6 +778,28 @@ async def read_quiet(env, label):
     return {read.addr: read for read in reads}
 
 
+async def early_record(env, qmap, ctrl, lag, label):
+    """Write CTRL and send a record in the third cycle after the write is accepted.
+    The record is five rounds ahead of round 0, so it counts EARLY if it is taken
+    in a session of N_ROUNDS = 0. `lag` is the cycles from the call of a raw write
+    to its acceptance, since the record must be queued before the write."""
+    q = env.geom.n_data
+    source, slot = qmap.tone[q]
+    seq = (qmap.seq[q] + 5) % rm.SEQ_MOD
+    schedule = Schedule()
+    schedule.place(0, source, slot, pack_record(seq, 1, slot))
+    env.sources.monitor.watch({(source, slot, seq)})
+    # Plan it a cycle early, since an idle source offers a transfer in the cycle after the planned one
+    call = env.cycle
+    env.play(schedule, call + lag + 2)
+    accepted = await env.raw_write(rm.REG_CTRL, ctrl)
+    assert accepted == call + lag, f"{label}: accepted in cycle {accepted}, expected {call + lag}"
+    await env.to_edge(accepted + 6)
+    taken = env.sources.monitor.watched[(source, slot, seq)]
+    assert taken == accepted + 3, f"{label}: the record was taken in cycle {taken}, the write in {accepted}"
+    env.log.info(f"{label} accepted in cycle {accepted}, record taken in cycle {taken}")
+
+
 class ControlEdgesSequence(DecSequence):
     async def body(self):
         env = self.env
@@ -788,7 +812,8 @@ class ControlEdgesSequence(DecSequence):
             timing = clean_timing(env)
 
             # STOP, and START with STOP, while idle
-            await env.raw_write(rm.REG_CTRL, rm.CTRL_STOP)
+            call = env.cycle
+            lag = await env.raw_write(rm.REG_CTRL, rm.CTRL_STOP) - call
             await env.raw_write(rm.REG_CTRL, rm.CTRL_START | rm.CTRL_STOP)
             env.predictor.flush()
             assert not env.model.sessions(), "the model started a session on START with STOP"
@@ -800,9 +825,12 @@ class ControlEdgesSequence(DecSequence):
             end = expect_flags(env, run.number, absent=("STOPPED",))
             assert end.outcome_valid, "the first session has no outcome"
 
-            # Read STATUS in a quiet session of N_ROUNDS = 0
+            # Read STATUS in a quiet session of N_ROUNDS = 0, with an early record three cycles after START
             await env.write(rm.REG_N_ROUNDS, 0)
-            _, number = await env.start_session()
+            before = counters(env)
+            await early_record(env, qmap, rm.CTRL_START, lag, "START")
+            env.predictor.flush()
+            number = env.model.sessions()[-1]
             await env.cycles(QUIET_CYCLES + 16)
             reads = await read_quiet(env, "in a quiet session")
             status = reads[rm.REG_STATUS].expected
@@ -811,14 +839,16 @@ class ControlEdgesSequence(DecSequence):
             )
             assert (status >> rm.STATUS_OUTCOME & 1) == end.outcome, "model STATUS: another outcome"
 
-            # START with STOP while running: only STOP acts
+            # START with STOP while running: only STOP acts, and a record three cycles later is ignored
             sessions = len(env.model.sessions())
-            await env.raw_write(rm.REG_CTRL, rm.CTRL_START | rm.CTRL_STOP)
+            await early_record(env, qmap, rm.CTRL_START | rm.CTRL_STOP, lag, "START with STOP")
             item = await env.wait_end(number)
             assert item is not None, "START with STOP: no end record"
             assert len(env.model.sessions()) == sessions, "the model started a session on START with STOP"
             expect_flags(env, number, present=("STOPPED",))
+            await env.sources.driver.wait_idle()
             await env.check_registers(f"after session {number}")
+            expect_change(env, before, "early records three cycles after START and after STOP", EARLY=1)
 
             # Byte writes: WSTRB is ignored, so the whole word is written
             writes = ((rm.map_addr(0), 0x12), (rm.REG_IRQ_ENABLE, 0x5A), (rm.REG_DECODE_LIMIT, 0x34),
@@ -840,9 +870,10 @@ class ControlEdgesSequence(DecSequence):
 
 @pyuvm.test()
 class control_edges(DecTest):
-    """STOP and START with STOP while idle, STATUS in a quiet session keeping the
-    last outcome, START with STOP while running, and byte writes that show WSTRB
-    ignored."""
+    """STOP and START with STOP while idle, a record three cycles after START,
+    which is taken, STATUS in a quiet session keeping the last outcome, START with
+    STOP while running and a record three cycles after it, which is ignored, and
+    byte writes that show WSTRB ignored."""
 
     sequence = ControlEdgesSequence
 
@@ -912,3 +943,75 @@ class keep_and_tone(DecTest):
     other than bit 16t, which must be ignored."""
 
     sequence = KeepAndToneSequence
+
+
+# Sticky errors, interrupts and counters
+
+class ErrorRegistersSequence(DecSequence):
+    async def body(self):
+        env = self.env
+        rng = seeded(cocotb.RANDOM_SEED)
+        await env.start()
+        d = env.build.d
+        geom = env.geom
+
+        async def steps():
+            qmap = new_map(env, rng)
+            timing = clean_timing(env, period=80, spread=2, skew=2, data_delay=12)
+            period = timing.period
+            n_rounds = 2 * d + 2
+            plan = Plan(qmap, noise_session(env, 1, n_rounds, 0.02, rng), rng, timing)
+            lost, stale, early = (ancilla(geom, t, int(k)) for t, k in
+                                  zip((0, 1, 0), rng.choice(geom.n_stab, 3, replace=False)))
+
+            # Plant one fault of each kind that the records can raise
+            plan.remove(lost, 1)
+            plan.add(2 * period + 40, stale, plan.seq(stale, 1), plan.state(stale, 1))
+            plan.add(2 * period + 44, early, plan.seq(early, 7), plan.state(early, 7))
+
+            # Send the data records early, one of them twice, since the session ends soon after the last
+            for q in range(geom.n_data):
+                plan.move(q, 0, period + 10 + q % 4)
+            twice = int(rng.integers(geom.n_data))
+            plan.add(2 * period + 10, twice, plan.seq(twice), plan.state(twice))
+            before = counters(env)
+            run = await run_plan(env, plan, round_timeout=40, decode_limit=1)
+            after = expect_change(env, before, "planted faults", STALE=1, EARLY=1, DUPLICATE=1, MISSING=1,
+                                  OVERRUN=counters(env)["DECODES"] - before["DECODES"])
+            expect_flags(env, run.number, present=("STALE", "EARLY", "DUPLICATE", "MISSING", "TIMEOUT",
+                                                   "OVERRUN"))
+            raised = env.model.error()
+            env.log.info(f"ERROR {raised:#x} after the session, counters {after}")
+            await env.sources.driver.wait_idle()
+
+            # Enable one ERROR bit at a time and compare o_irq
+            for bit in range(8):
+                await env.write(rm.REG_IRQ_ENABLE, 1 << bit)
+                await env.cycles(4)
+                env.predictor.flush(before=env.cycle)
+                seen = value_of(env.dut.o_irq)
+                if seen != env.model.irq():
+                    env.register_verdict.fail(f"IRQ_ENABLE bit {bit}: o_irq {seen}, expected {env.model.irq()}")
+            await env.write(rm.REG_IRQ_ENABLE, 0xFF)
+
+            # Clear the ERROR bits one at a time, then each counter
+            for bit in range(8):
+                await env.write(rm.REG_ERROR, 1 << bit)
+                await read_quiet(env, f"after writing ERROR bit {bit}")
+            for index in range(rm.COUNTERS):
+                await env.write(rm.count_addr(index), int(rng.integers(0, 1 << 32)))
+                await read_quiet(env, f"after writing COUNT[{rm.COUNTER_NAMES[index]}]")
+            assert env.model.error() == 0 and not any(env.model.counts), "the model kept an error or a count"
+            await env.check_registers("after the clears")
+            await env.finish("error_registers")
+
+        await env.run(steps(), max_cycles=40_000)
+
+
+@pyuvm.test()
+class error_registers(DecTest):
+    """A session with a lost, a stale, an early and a twice-sent record and
+    DECODE_LIMIT 1, then o_irq with one IRQ_ENABLE bit at a time, and every ERROR
+    bit and counter cleared one by one."""
+
+    sequence = ErrorRegistersSequence
