@@ -37,7 +37,25 @@ Not built yet
 Failing tests
 -------------
 
-No test fails.
+These tests fail and are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``dec_closure_backlog_round_small`` and ``_large``
+     - With rounds arriving one a cycle, the round whose completion ends the
+       session with BACKLOG moves with the rounds that follow it. The
+       shortest burst that ends in BACKLOG is 13 rounds (small) and 29
+       (large), but a session that sends every round ends only after 19 and
+       35. Rounds keep completing while a detector-row FIFO is full, and the
+       ports do not show whether their rows overwrite rows not yet decoded.
+   * - ``dec_closure_start_after_backlog_small`` and ``_large``
+     - START after a session that ended by BACKLOG trips the X engine's
+       assertion that an offered row stays offered until taken, in the cycle
+       after the START, so the next session cannot be checked.
 
 Weaknesses
 ----------
@@ -192,6 +210,20 @@ Weaknesses
        sequencer with normal sessions only. Lost, aborted, late and duplicate
        records, timeouts, STOP, reset and output stalls are tested with the
        source agents alone.
+   * - Decoder model at a session's end
+     - The model ends a session as soon as its last detector row is complete,
+       while the decoder ends it when the last decode commits, as the
+       specification says. A record that arrives between the two is counted
+       by the decoder and ignored by the model, so the tests send nothing in
+       that span. The model also ends a session in the cycle of STOP, so the
+       tests wait for the end record before the next START.
+   * - Decoder cases left to the small build or not simulated
+     - Counter saturation at 2^32 - 1 and the wrap of ROUNDS and of the round
+       fields take too many events to simulate. The closure tests of the
+       register port, the map and the input slots run in the small build
+       only, so the large build's source ``N_SRC`` and its 16 slots are not
+       tried. Records in the two cycles after a CTRL write may or may not be
+       taken, and no test sends any there.
    * - Engine geometry tie-breaks
      - The model's own checks prove that every committed correction clears its
        window's defects and compare its failure rate with matching. That the
