@@ -162,7 +162,7 @@ def main():
         for line in read(ROOT / "syn" / "pnr_units.txt").splitlines():
             words = line.split()
             if words and not words[0].startswith("#"):
-                if len(words) != 5:
+                if len(words) != 6:
                     raise ReportError(f"syn/pnr_units.txt: cannot read line '{line}'")
                 known.append(words[0])
         units = args.units or known
