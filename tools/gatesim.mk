@@ -1,6 +1,6 @@
-# Gate-level simulation of the small build's netlist
+# Gate-level simulation of a build's netlist, with the build as $* of the make target
 
-GATESIM_NETLIST = $(BUILD_DIR)/synth/small/netlist.v
+GATESIM_NETLIST = $(BUILD_DIR)/synth/$*/netlist.v
 
 # Standard cell models where the platform keeps them, and the empty physical cells
 GATESIM_CELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
@@ -9,5 +9,5 @@ GATESIM_CELLS = $(sort $(wildcard $(GATESIM_CELL_DIR)/*RVT*.v)) $(GATESIM_CELL_D
 # Zero-delay cells, four-state from X: no timing paths, checks or SDF
 GATESIM_SIM_ARGS = -nospecify
 
-# Synthesis of the small build, as make synth-small runs it
-GATESIM_SYNTH_CMD = $(SYNTH_CMD) small rtl/etq_small.f $(BUILD_DIR)/synth/small
+# Synthesis of the build, as make synth-<build> runs it
+GATESIM_SYNTH_CMD = $(SYNTH_CMD) $* rtl/etq_$*.f $(BUILD_DIR)/synth/$*

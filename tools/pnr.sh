@@ -20,7 +20,9 @@ for name in FLOW_HOME WC_LIB_FILES ADDITIONAL_LIBS TECH_LEF SC_LEF ADDITIONAL_LE
   [ -n "${!name:-}" ] || fail "$name is not set"
 done
 [ -f "$FLOW_HOME/Makefile" ] || fail "no flow Makefile in $FLOW_HOME"
-read -r _ top parameters _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") || fail "not in syn/pnr_units.txt"
+read -r _ top parameters _ _ sources _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") ||
+  fail "not in syn/pnr_units.txt"
+[ -f "$root/rtl/${sources:-}" ] || fail "no file list rtl/${sources:-} in its row of syn/pnr_units.txt"
 
 # Build the synthesis options
 options=(--top "$top" --same-polarity --reset i_rst_n --threads "$cores" --sdc "$root/syn/etq.sdc"
@@ -44,7 +46,7 @@ echo "pnr: $unit: synthesis of $top ($parameters), log in $out/synth/synth.log"
 start=$(date +%s)
 set +e
 gatesyn "${options[@]}" --stages "$out/synth/stages" --stat "$out/synth/stat.txt" \
-  -o "$out/synth/netlist.v" -F "$root/rtl/etq_common.f" >"$out/synth/synth.log" 2>&1
+  -o "$out/synth/netlist.v" -F "$root/rtl/$sources" >"$out/synth/synth.log" 2>&1
 status=$?
 set -e
 synth_seconds=$(($(date +%s) - start))

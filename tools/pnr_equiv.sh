@@ -28,7 +28,9 @@ done
 netlist=$out/flow/results/asap7/$unit/base/6_final.v
 [ -f "$netlist" ] || fail "no routed netlist $netlist"
 [ -d "$out/synth/stages" ] || fail "no synthesis stages in $out/synth/stages"
-read -r _ top parameters _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") || fail "not in syn/pnr_units.txt"
+read -r _ top parameters _ _ sources _ < <(awk -v unit="$unit" '$1 == unit' "$root/syn/pnr_units.txt") ||
+  fail "not in syn/pnr_units.txt"
+[ -f "$root/rtl/${sources:-}" ] || fail "no file list rtl/${sources:-} in its row of syn/pnr_units.txt"
 
 # Write the reference from the RTL, with the macros as boxes compared at their pins
 options=(--top "$top" --threads "$cores")
@@ -37,7 +39,7 @@ for define in $VERILOG_DEFINES; do options+=(-D "${define#-D}"); done
 [ "$parameters" = "-" ] || for parameter in ${parameters//,/ }; do options+=(-G "$parameter"); done
 echo "equiv: $unit: reference of $top ($parameters)"
 gatesyn ref "${options[@]}" -o "$work/in/ref.v" --findings "$work/in/ref.found" \
-  -F "$root/rtl/etq_common.f" >"$work/ref.log" 2>&1 || {
+  -F "$root/rtl/$sources" >"$work/ref.log" 2>&1 || {
   tail -n 20 "$work/ref.log"
   fail "reference not written"
 }
