@@ -65,21 +65,32 @@ coverage:
 	  --out $(BUILD_DIR)/coverage/report || status=1; \
 	exit $$status
 
-# Synthesize the small build unless its netlist is newer than every source, then run the
-# gate-level tests on it, or those whose names contain GATESIM_RUNS
+# Synthesize a small build unless its netlist is newer than every source, then run the
+# gate-level tests of its top on it, or those whose names contain GATESIM_RUNS
+GATESIM_BUILDS := small dec_small
 GATESIM_SOURCES = $(wildcard rtl/*.sv rtl/*.f) formal/etq_sim.f \
                   $(addprefix formal/,$(shell sed 's,//.*,,' formal/etq_sim.f)) \
                   syn/etq.sdc syn/platform.mk $(wildcard tools/synth.*)
 
+.PHONY: $(GATESIM_BUILDS:%=gatesim-%)
+
 gatesim:
+	@status=0; \
+	for build in $(GATESIM_BUILDS); do \
+	  $(MAKE) --no-print-directory gatesim-$$build || status=1; \
+	done; \
+	exit $$status
+
+$(GATESIM_BUILDS:%=gatesim-%): gatesim-%:
 	@if [ -f $(GATESIM_NETLIST) ] && [ -z "$$(find $(GATESIM_SOURCES) -newer $(GATESIM_NETLIST) | head -n 1)" ]; then \
 	  echo "gatesim: reusing $(GATESIM_NETLIST), which is newer than every source"; \
 	else \
-	  echo "gatesim: synthesizing the small build, since $(GATESIM_NETLIST) is missing or older than its sources"; \
+	  echo "gatesim: synthesizing the $* build, since $(GATESIM_NETLIST) is missing or older than its sources"; \
 	  $(GATESIM_SYNTH_CMD) || exit 1; \
 	fi
-	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --build $(BUILD_DIR)/gate \
-	  --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%) $(if $(GATESIM_RUNS),--filter $(GATESIM_RUNS))
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATESIM_NETLIST) --design $(TOP) --file-list rtl/etq_$*.f \
+	  --build $(BUILD_DIR)/gate$(if $(TOP_$*),/$*) --cells $(GATESIM_CELLS) $(GATESIM_SIM_ARGS:%=--sim-arg=%) \
+	  $(if $(GATESIM_RUNS),--filter $(GATESIM_RUNS))
 
 # Lay out and prove every unit, going on past a failed one, then fail if any failed
 PNR_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr_units.txt)
