@@ -29,10 +29,11 @@ Not built yet
        in against records placed and counted, one commit per decode, one end
        record per session, phase bounds, stream stability). The decoder's
        concurrent assertions run in every decoder simulation.
-   * - Decoder layout and gate-level run
-     - ``make pnr`` and ``make gatesim`` take the sequencer only. The decoder
-       is synthesized and timed (``make synth``) but not placed, routed or
-       proved equal to its RTL.
+   * - Large decoder layout
+     - ``make pnr`` lays out the small decoder build whole (unit
+       ``dec_small``, about 29,000 cells). The large build, 535,323 cells
+       after synthesis, is synthesized and timed (``make synth``) but not
+       laid out.
 
 Failing tests
 -------------
@@ -172,6 +173,10 @@ Weaknesses
        among them the queues' target and reach registers, which take the
        unwritten RAM's output while their queue is empty. The RTL shows the
        same, and every control output is known.
+       ``make gatesim-dec_small`` runs the small decoder's netlist with no
+       delays in two entries (reset from X and the commit boundary test) and
+       checks its ports only, because the decoder's assertions bind into RTL
+       modules.
    * - Decoder BACKLOG round
      - The specification leaves the engine's speed open, so the model cannot
        tell which round finds a detector-row FIFO full. The BACKLOG test runs
