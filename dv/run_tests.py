@@ -85,6 +85,8 @@ def verilator_command(entry, build_root, build):
     args = sources_of(entry, verilator=True)
     if entry["top"] == "etq_top":
         args.append(str(COVER))
+    elif entry["top"] == "etq_dec_harness":
+        args.append(str(COVER.with_name("etq_dec_cover.sv")))
     key = hashlib.sha1("\n".join([entry["top"]] + args).encode()).hexdigest()[:10]
     model = build_root / "models" / f"{entry['top']}_{key}"
     return [str(VERILATOR), str(model), str(build), entry["top"], entry["module"]] + args
