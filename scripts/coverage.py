@@ -12,9 +12,18 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-COVER_FILE = ROOT / "dv" / "coverage" / "etq_cover.sv"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 TARGET = 90.0
+
+# Designs measured apart, each with the instance name of its cover checker and the file
+# prefix of its own RTL. Shared RTL counts for the design of the instance that holds it,
+# and for the sequencer elsewhere.
+DESIGNS = {
+    "sequencer": {"checker": "u_cover", "cover_file": ROOT / "dv" / "coverage" / "etq_cover.sv",
+                  "prefix": None},
+    "decoder": {"checker": "u_dec_cover", "cover_file": ROOT / "dv" / "coverage" / "etq_dec_cover.sv",
+                "prefix": "rtl/etq_dec_"},
+}
 
 
 def read_points(path):
@@ -34,31 +43,47 @@ def excluded_lines(problems):
     """Lines of each RTL file that the exclusions name, with the kind they exclude.
 
     A text "ANCHOR ... TARGET" names the first line holding TARGET after the first line
-    holding ANCHOR, and a plain text names every line that holds it."""
-    result, count = defaultdict(set), 0
+    holding ANCHOR, and a plain text names every line that holds it. The kind block takes
+    "ANCHOR ... TARGET" only and names every line from ANCHOR's to TARGET's, with every
+    line and branch point on them. A file written DESIGN:FILE is excluded in that design only,
+    and the result is keyed by design (None for every design) and file."""
+    result, blocks, count = defaultdict(set), [], 0
     for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not raw.strip() or raw.strip().startswith("#"):
             continue
         parts = [part.strip() for part in raw.split(" | ")]
-        if len(parts) != 4 or not all(parts) or not re.fullmatch(r"line|branch:\w+", parts[1]):
-            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs FILE | line or branch:ARM | TEXT | REASON")
-        name, kind, text, _ = parts
+        if len(parts) != 4 or not all(parts) or not re.fullmatch(r"line|block|branch:\w+", parts[1]):
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs FILE | line, block or branch:ARM | TEXT | REASON")
+        scope, _, name = parts[0].rpartition(":")
+        kind, text = parts[1], parts[2]
+        if scope and scope not in DESIGNS:
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} names no design {scope}")
+        scope = scope or None
         count += 1
         if not (ROOT / name).exists():
             problems.append(f"exclusion on line {number}: {name} does not exist")
             continue
         rows = (ROOT / name).read_text().splitlines()
         anchor, separator, target = text.partition(" ... ")
+        if kind == "block" and not separator:
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs ANCHOR ... TARGET for a block")
         if separator:
             start = next((i for i, row in enumerate(rows) if anchor in row), len(rows))
             hits = [next((i + 1 for i in range(start + 1, len(rows)) if target in rows[i]), None)]
             hits = [hit for hit in hits if hit]
+            if kind == "block" and hits:
+                hits = list(range(start + 1, hits[0] + 1))
+                blocks.append((scope, name, number, set(hits)))
         else:
             hits = [i for i, row in enumerate(rows, 1) if text in row]
         if not hits:
             problems.append(f"exclusion on line {number}: text not found in {name}: {text}")
-        result[name].update((line, kind) for line in hits)
-    return result, count
+        result[(scope, name)].update((line, kind) for line in hits)
+    return result, blocks, count
+
+
+def skipped(skip, line, kind):
+    return (line, kind) in skip or (line, "block") in skip
 
 
 def rtl_name(point):
@@ -69,77 +94,149 @@ def rtl_name(point):
     return None
 
 
+def hierarchy(point):
+    return point.get("h", "").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+
+
 def cover_name(point):
-    """A cover point's scope inside the checker and its label"""
-    hier = point.get("h", "").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
-    scope, label = hier.partition(".u_cover.")[2], point.get("o", "")
-    return scope if scope.endswith(label) else f"{scope}.{label}" if scope else label
+    """The design whose checker holds a cover point, and the point's scope inside it with its label"""
+    hier, label = hierarchy(point), point.get("o", "")
+    for design, settings in DESIGNS.items():
+        marker = f".{settings['checker']}."
+        if marker in f".{hier}.":
+            scope = f".{hier}.".partition(marker)[2].rstrip(".")
+            return design, scope if scope.endswith(label) else f"{scope}.{label}" if scope else label
+    return None, label
+
+
+def design_of(name, hier, scopes):
+    """The design that a line or branch of an RTL file belongs to"""
+    for design, settings in DESIGNS.items():
+        if settings["prefix"] and name.startswith(settings["prefix"]):
+            return design
+    parts = hier.split(".")
+    for cut in range(len(parts) - 1, 0, -1):
+        parent = ".".join(parts[:cut])
+        for design, paths in scopes.items():
+            if parent in paths:
+                return design
+    return "sequencer"
+
+
+def file_table(name, lines, branches, skip):
+    """Hit and total lines and branches of one file less its exclusions, and its uncovered list"""
+    kept_lines = {k: v for k, v in lines.items() if not skipped(skip, k, "line")}
+    kept_branches = {k: v for k, v in branches.items() if not skipped(skip, k[0], f"branch:{k[2]}")}
+    figures = [sum(v > 0 for v in kept_lines.values()), len(kept_lines),
+               sum(v > 0 for v in kept_branches.values()), len(kept_branches)]
+    source = (ROOT / name).read_text().splitlines()
+    uncovered = [f"{name}:{k}: line: {source[k - 1].strip()}" for k, v in sorted(kept_lines.items()) if not v]
+    uncovered += [f"{name}:{k[0]}: branch {k[2]}: {source[k[0] - 1].strip()}"
+                  for k, v in sorted(kept_branches.items()) if not v]
+    return figures, uncovered
+
+
+def cells(figures):
+    return " ".join(f"{hit:5d}/{total:5d} {100 * hit / total:5.1f}%" if total else f"{hit:5d}/{total:5d}      -"
+                    for hit, total in (figures[:2], figures[2:]))
 
 
 def report(points, out):
     problems = []
-    excluded, count = excluded_lines(problems)
-    lines, branches, covers = defaultdict(dict), defaultdict(dict), defaultdict(int)
+    excluded, blocks, count = excluded_lines(problems)
+
+    # Find the instances of each design's own modules, which claim the shared RTL below them
+    scopes = defaultdict(set)
+    for point in points:
+        name = rtl_name(point) or ""
+        for design, settings in DESIGNS.items():
+            if settings["prefix"] and name.startswith(settings["prefix"]):
+                scopes[design].add(hierarchy(point))
+
+    lines = defaultdict(lambda: defaultdict(dict))
+    branches = defaultdict(lambda: defaultdict(dict))
+    covers = defaultdict(lambda: defaultdict(int))
     for point in points:
         kind, name = point.get("page", "").split("/", 1)[0], rtl_name(point)
         if kind == "v_user":
-            covers[cover_name(point)] += point["count"]
-        elif name and kind == "v_line":
+            design, label = cover_name(point)
+            if design is None:
+                problems.append(f"cover point {hierarchy(point)}.{label} is in no known checker")
+            else:
+                covers[design][label] += point["count"]
+            continue
+        if not name:
+            continue
+        design = design_of(name, hierarchy(point), scopes)
+        if kind == "v_line":
             spans = point.get("S") or point["l"]
             for first, _, last in (span.partition("-") for span in spans.split(",")):
                 for line in range(int(first), int(last or first) + 1):
-                    lines[name][line] = max(lines[name].get(line, 0), point["count"])
-        elif name and kind == "v_branch":
+                    lines[design][name][line] = max(lines[design][name].get(line, 0), point["count"])
+        elif kind == "v_branch":
             key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
-            branches[name][key] = branches[name].get(key, 0) + point["count"]
-        elif name:
+            branches[design][name][key] = branches[design][name].get(key, 0) + point["count"]
+        else:
             problems.append(f"unexpected coverage kind {kind} in {name}")
 
-    # Count every file's lines and branches, less the exclusions
-    totals, uncovered = [0, 0, 0, 0], []
-    print(f"{'file':32s} {'lines':>18s} {'branches':>18s}")
-    for name in sorted(set(lines) | set(branches)):
-        skip = excluded.get(name, set())
-        used = {(line, "line") for line in lines[name]} | {(k[0], f"branch:{k[2]}") for k in branches[name]}
-        problems += [f"exclusion {name}:{line} {kind} names no coverage point" for line, kind in sorted(skip - used)]
-        kept_lines = {k: v for k, v in lines[name].items() if (k, "line") not in skip}
-        kept_branches = {k: v for k, v in branches[name].items() if (k[0], f"branch:{k[2]}") not in skip}
-        figures = [sum(v > 0 for v in kept_lines.values()), len(kept_lines),
-                   sum(v > 0 for v in kept_branches.values()), len(kept_branches)]
-        totals = [a + b for a, b in zip(totals, figures)]
-        cells = [f"{hit:5d}/{total:5d} {100 * hit / total:5.1f}%" if total else f"{hit:5d}/{total:5d}      -"
-                 for hit, total in (figures[:2], figures[2:])]
-        print(f"{name:32s} {cells[0]} {cells[1]}")
-        source = (ROOT / name).read_text().splitlines()
-        uncovered += [f"{name}:{k}: line: {source[k - 1].strip()}" for k, v in sorted(kept_lines.items()) if not v]
-        uncovered += [f"{name}:{k[0]}: branch {k[2]}: {source[k[0] - 1].strip()}"
-                      for k, v in sorted(kept_branches.items()) if not v]
-    line_pct = 100 * totals[0] / totals[1] if totals[1] else 0.0
-    branch_pct = 100 * totals[2] / totals[3] if totals[3] else 0.0
-    print(f"coverage: lines {totals[0]}/{totals[1]} ({line_pct:.1f}%), branches {totals[2]}/{totals[3]} "
-          f"({branch_pct:.1f}%), target {TARGET:.0f}%, {count} exclusions")
+    # An exclusion must name a point of its file, in its own design or in any
+    used = defaultdict(set)
+    for design in DESIGNS:
+        for name, rows in lines[design].items():
+            used[(design, name)] |= {(line, "line") for line in rows}
+            used[(None, name)] |= {(line, "line") for line in rows}
+        for name, rows in branches[design].items():
+            used[(design, name)] |= {(k[0], f"branch:{k[2]}") for k in rows}
+            used[(None, name)] |= {(k[0], f"branch:{k[2]}") for k in rows}
+    for (scope, name), skip in sorted(excluded.items(), key=str):
+        problems += [f"exclusion {scope + ':' if scope else ''}{name}:{line} {kind} names no coverage point"
+                     for line, kind in sorted(skip - used[(scope, name)]) if kind != "block"]
+    for scope, name, number, rows in blocks:
+        if not any(line in rows for line, _ in used[(scope, name)]):
+            problems.append(f"exclusion on line {number} names no coverage point in {name}")
 
-    # Cover points
-    missed = sorted(name for name, hits in covers.items() if not hits)
-    print(f"coverage: cover points {len(covers) - len(missed)}/{len(covers)} hit")
-    print("".join(f"  missed  {name}\n" for name in missed), end="")
-    declared = set(re.findall(r"^\s*(c_\w+)\s*:", COVER_FILE.read_text(), re.MULTILINE))
-    absent = sorted(declared - {name.rsplit(".", 1)[-1] for name in covers})
-    if absent:
-        problems.append(f"cover points declared but not measured: {', '.join(absent)}")
-
+    # Count every file's lines and branches in each design, less the exclusions
+    uncovered = []
     out.mkdir(parents=True, exist_ok=True)
+    for design, settings in DESIGNS.items():
+        totals = [0, 0, 0, 0]
+        print(f"coverage: {design}")
+        print(f"{'file':32s} {'lines':>18s} {'branches':>18s}")
+        for name in sorted(set(lines[design]) | set(branches[design])):
+            skip = excluded.get((None, name), set()) | excluded.get((design, name), set())
+            figures, missing = file_table(name, lines[design][name], branches[design][name], skip)
+            totals = [a + b for a, b in zip(totals, figures)]
+            uncovered += [f"{design}: {line}" for line in missing]
+            print(f"{name:32s} {cells(figures)}")
+        line_pct = 100 * totals[0] / totals[1] if totals[1] else 0.0
+        branch_pct = 100 * totals[2] / totals[3] if totals[3] else 0.0
+        print(f"coverage: {design} lines {totals[0]}/{totals[1]} ({line_pct:.1f}%), branches "
+              f"{totals[2]}/{totals[3]} ({branch_pct:.1f}%), target {TARGET:.0f}%")
+
+        # Cover points
+        hits = covers[design]
+        missed = sorted(name for name, total in hits.items() if not total)
+        print(f"coverage: {design} cover points {len(hits) - len(missed)}/{len(hits)} hit")
+        print("".join(f"  missed  {name}\n" for name in missed), end="")
+        declared = set(re.findall(r"^\s*(c_\w+)\s*:", settings["cover_file"].read_text(), re.MULTILINE))
+        absent = sorted(declared - {name.rsplit(".", 1)[-1] for name in hits})
+        if absent:
+            problems.append(f"{design} cover points declared but not measured: {', '.join(absent)}")
+
+        if not totals[1] or not hits:
+            problems.append(f"no {design} line or cover point data in the merged coverage")
+        for kind, percent in (("line", line_pct), ("branch", branch_pct)):
+            if percent < TARGET:
+                problems.append(f"{design} {kind} coverage {percent:.1f}% is under {TARGET:.0f}%")
+        if missed:
+            problems.append(f"{len(missed)} {design} cover points missed")
+
+    print(f"coverage: {count} exclusions")
     (out / "uncovered.txt").write_text("".join(line + "\n" for line in uncovered))
-    (out / "covers.txt").write_text("".join(f"{hits:8d} {name}\n" for name, hits in sorted(covers.items())))
+    (out / "covers.txt").write_text("".join(f"{total:8d} {design}: {name}\n"
+                                            for design in DESIGNS for name, total in sorted(covers[design].items())))
     print(f"coverage: {len(uncovered)} uncovered lines and branches in {out / 'uncovered.txt'}")
 
-    if not lines or not covers:
-        problems.append("no line or cover point data in the merged coverage")
-    for kind, percent in (("line", line_pct), ("branch", branch_pct)):
-        if percent < TARGET:
-            problems.append(f"{kind} coverage {percent:.1f}% is under {TARGET:.0f}%")
-    if missed:
-        problems.append(f"{len(missed)} cover points missed")
     print("".join(f"coverage: FAIL: {line}\n" for line in problems), end="")
     print("coverage: " + ("FAIL" if problems else "pass"))
     return 1 if problems else 0
