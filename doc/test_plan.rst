@@ -72,7 +72,8 @@ The decoder is verified by cocotb tests on a harness of ``etq_dec_top`` that
 compare every commit record, end record, frame and register read with the
 decoder model in ``dv/dec_model``, written from the decoder specification. The
 model has checks of its own that take their expected values from elsewhere.
-``make coverage`` does not measure the decoder yet.
+``make coverage`` measures the decoder apart from the sequencer (see
+"Coverage").
 
 .. list-table::
    :header-rows: 1
@@ -127,9 +128,17 @@ toggles. The points of every instance are kept apart in the data and then
 summed by source line, so a line counts as covered when any instance of its
 module ran it.
 
-The target is 90% of lines and 90% of branches, after the exclusions in
-``dv/coverage/exclusions.txt``. Each exclusion names a file, a source text
-that must still be found in it, and its reason. The target fails when either
+The sequencer and the decoder are counted apart, each against its own
+target. A point belongs to the decoder when its file is one of the decoder's
+(``rtl/etq_dec_*.sv``) or when its instance sits inside one of the decoder's
+modules, so the register port that both designs use counts for each design in
+its own instances. The target is 90% of lines and 90% of branches in each
+design, after the exclusions in ``dv/coverage/exclusions.txt``. Each exclusion
+names a file, a source text that must still be found in it, and its reason.
+An exclusion can name one design only, as the decoder's register port never
+defers an access, and a block exclusion takes every line from one text to
+another, for the decoder's constant functions, which run only while Verilator
+elaborates. The target fails when either
 figure is below 90%, when a cover point below is missed, when an exclusion no
 longer matches its file, or when a listed run left no coverage data. The
 uncovered lines and branches are written to
@@ -148,6 +157,18 @@ runs would count branches that the design never takes. The other unit
 entries add no line, branch or cover point and would need seven more models.
 ``make test`` still runs every entry on the simulator. Set ``COVERAGE_JOBS``
 to limit the parallel runs.
+
+The decoder's part of the list is eleven entries of the small build's
+harness, the fewest whose union reaches every decoder line, branch and cover
+point that the small build's harness entries reach together. The others add
+nothing to that union and are left out to keep the decoder's share of the
+step near 600 CPU seconds. The large build's entries are left out as well.
+The small build already reaches every decoder point but two branches that
+depend on the register bus timing rather than on the build, and the large
+model is too slow to compile: Verilator alone takes 148 CPU seconds on it and
+writes 231 MB of C++, against 19 MB for the small model. The engine bench and
+system entries would need three more models, and ``dec_err_random_start_*``
+is left out for the random-start reason above.
 
 Cover points
 ------------
@@ -244,6 +265,66 @@ for example ``g_window_offset[3].c_window_offset``.
      - An envelope write and an envelope read are refused with SLVERR after
        32 cycles
 
+Decoder cover points
+--------------------
+
+The decoder's cover points are in ``dv/coverage/etq_dec_cover.sv``, bound
+into ``etq_dec_top`` for the entries whose top is the decoder harness
+(``etq_dec_harness``). The system harness and the engine bench get no binding.
+Each point counts hits in both stabilizer types together, except the phase
+points, which count each type apart (``t`` = 0 for X, 1 for Z).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cover point
+     - Reached when
+   * - ``c_stale_ancilla``, ``c_stale_data``
+     - An ancilla record for a round already complete or filled, and a data
+       record after the data row's timeout, are counted STALE
+   * - ``c_early``
+     - An ancilla record more than three rounds past the oldest incomplete
+       round is counted EARLY
+   * - ``c_duplicate_ancilla``, ``c_duplicate_data``
+     - A second record for an ancilla bit of one round, and for a data bit,
+       are counted DUPLICATE
+   * - ``c_aborted_ancilla``, ``c_aborted_data``
+     - An ancilla record and a data record with ABORTED set are placed and
+       counted MISSING
+   * - ``c_missing_lost``
+     - A placed ancilla record fills an earlier round whose record was lost
+   * - ``c_timeout_round``, ``c_timeout_data``
+     - The oldest incomplete round, and the data row, are filled at
+       ROUND_TIMEOUT
+   * - ``c_backlog``
+     - A completing round finds a detector-row FIFO full and the session
+       stops with BACKLOG
+   * - ``c_overrun``, ``c_decode_limit``
+     - A decode reaches DECODE_LIMIT, and its commit record carries OVERRUN
+   * - ``c_drop``
+     - A record finds the output staging full and is dropped
+   * - ``c_stopped``, ``c_stopped_decoding``
+     - STOP ends a running session, and does so while an engine decodes
+   * - ``c_end_normal``, ``c_end_stopped``
+     - An end record is formed for a session that ended normally, and for
+       one ended by STOP or BACKLOG
+   * - ``c_boundary_space``
+     - A growing cluster fills a space edge to the boundary
+   * - ``c_boundary_first_row``, ``c_boundary_last_row``
+     - A growing cluster fills the time edge from the session's first
+       detector row, and from its last one, to the boundary
+   * - ``c_odd_merge``
+     - An edge between two odd clusters with different labels grows in one
+       step
+   * - ``c_row_fifo_full``, ``c_out_full``
+     - A detector-row FIFO holds ``2D`` rows, and the output staging holds
+       eight records
+   * - ``g_engine_type[t].g_phase[p].c_phase_entered``,
+       ``g_engine_type[t].g_phase[p].c_phase_left``
+     - Each engine enters and leaves IDLE, PARITY, FLOOD, GROW, PEEL and FLIP
+       (``p`` = 0 to 5)
+
 Results
 -------
 
@@ -258,15 +339,43 @@ took 27 minutes, of which the coverage step is one part. All 58 runs passed, wit
    * - Measure
      - Result
      - Target
-   * - Lines of ``rtl/*.sv``
+   * - Sequencer lines of ``rtl/*.sv``
      - 1,325 of 1,325 (100.0%)
      - 90%
-   * - Branches of ``rtl/*.sv``
+   * - Sequencer branches of ``rtl/*.sv``
      - 445 of 445 (100.0%)
      - 90%
-   * - Cover points
+   * - Sequencer cover points
      - 181 of 181 hit
      - All
+
+The decoder's figures below were measured by the decoder entries of
+``make coverage`` run alone, with the same commands (``dv/run_tests.py --sim
+verilator`` on the "Decoder" section of ``dv/coverage/runs.txt``, then
+``scripts/coverage.py``), at commit e2cf7cf on a shared eight-core machine.
+The eleven runs passed. The compile and the runs took 234 CPU seconds and 6.5
+minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Result
+     - Target
+   * - Decoder lines
+     - 410 of 410 (100.0%)
+     - 90%
+   * - Decoder branches
+     - 224 of 226 (99.1%)
+     - 90%
+   * - Decoder cover points
+     - 48 of 48 hit
+     - All
+
+The two branches missed are in the decoder's register port, on a write whose
+address arrives before its data and one whose data arrives before its
+address. No harness entry of the small build reaches them.
 
 Verilator counts statements in procedural blocks and the arms of ``if``,
 ``case`` and ``?:``. Continuous assignments and expressions are not counted,
