@@ -165,10 +165,12 @@ nothing to that union and are left out to keep the decoder's share of the
 step near 600 CPU seconds. The large build's entries are left out as well.
 The small build already reaches every decoder point but two branches that
 depend on the register bus timing rather than on the build, and the large
-model is too slow to compile: Verilator alone takes 148 CPU seconds on it and
-writes 231 MB of C++, against 19 MB for the small model. The engine bench and
-system entries would need three more models, and ``dec_err_random_start_*``
-is left out for the random-start reason above.
+model is too slow to compile. Its compile and one run
+(``dec_err_aborted_large``, which reached no point that the small build's
+entries miss) took 1,324 CPU seconds and 29 minutes on two jobs, as Verilator
+writes 231 MB of C++ for it against 19 MB for the small model. The engine
+bench and system entries would need three more models, and
+``dec_err_random_start_*`` is left out for the random-start reason above.
 
 Cover points
 ------------
