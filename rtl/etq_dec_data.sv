@@ -58,12 +58,14 @@ module etq_dec_data
     aborted_r <= i_record_aborted;
   end
 
-  // Place first records, and fill what is missing at the timeout
+  // Place first records, and fill what is missing at the timeout. A timer left at zero by a
+  // stopped session must not fill in the first cycle of the next, before the clear takes effect.
   assign record = take_r;
-  assign place  = record & ~arrived_r & {N_DATA{!timed_out_r}};
-  assign expire = i_running && i_timeout_on && started_r && timer_r == '0 && !done_r && !all_in_r;
-  assign fill   = {N_DATA{expire}} & ~arrived_r & ~place;
-  assign start  = !started_r && (|place || i_rounds_over);
+  assign place = record & ~arrived_r & {N_DATA{!timed_out_r}};
+  assign expire = i_running && !i_clear && i_timeout_on && started_r && timer_r == '0 && !done_r &&
+      !all_in_r;
+  assign fill = {N_DATA{expire}} & ~arrived_r & ~place;
+  assign start = !started_r && (|place || i_rounds_over);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -267,7 +267,8 @@ module etq_dec_rounds
     assign all_in[h] = &in_r0;
   end
 
-  assign expire = i_running && timeout_on_r && expired_r[0];
+  // Fill nothing in the first cycle of a session, whose timers are still the last session's
+  assign expire = i_running && !i_session_start && timeout_on_r && expired_r[0];
   assign advance = (advanced_r ? all_in[1] : all_in[0]) || expire;
   assign fill = {N_ANC{expire}} & ~have_upd[0];
   assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
