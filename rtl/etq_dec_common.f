@@ -14,3 +14,4 @@ etq_dec_engine.sv
 etq_dec_frame.sv
 etq_dec_out.sv
 etq_dec_top.sv
+-F ../formal/etq_dec_sim.f
