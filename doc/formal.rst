@@ -316,3 +316,162 @@ What is not proved
 
 Each proof must be run again when its unit changes, and each harness follows
 its unit's ports.
+
+Decoder proofs
+--------------
+
+The decoder's control half is proved in the same way, unit by unit, with
+checkers that watch only the ports of their unit. ``make formal`` runs these
+proofs with the sequencer's, and the same checkers are bound into every
+decoder simulation. All proofs use the small code, ``D = 3``, with eight
+ancillas, nine data qubits and detector-row FIFOs of six rows. The
+processing-element array is not in any proof. The phase controller is proved
+alone, with the array's change and odd flags as free inputs, which is the
+free symbolic result that the array gives the controller.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit and sizes
+     - Properties
+     - Mode and depth
+   * - ``dec_rounds``
+     - ``etq_dec_rounds`` (``D = 3``) with its FIFOs, data buffer and event
+       counts, records to the ancillas only
+     - A reference round buffer, which keeps the oldest incomplete round and
+       each ancilla's first missing round, judges every record by the rules of
+       the specification. ROUNDS steps by one exactly when the reference
+       completes a round or at a timeout fill, never past N_ROUNDS. The
+       STALE, EARLY, DUPLICATE and MISSING counts of each cycle equal the
+       reference's, so every record taken is placed, ignored or counted
+       exactly once, and every aborted, lost or timed-out bit counts MISSING
+       once. No more rows leave than completed rounds owe the engine of each
+       type, LAST comes exactly with the type's last row, and no row follows
+       it
+     - bmc, depth 10
+   * - ``dec_rounds_data``
+     - as above, records to the data qubits only
+     - as above, for the data row
+     - bmc, depth 14
+   * - ``dec_ctrl``
+     - ``etq_dec_engine_ctrl``, array flags free
+     - GROW, PEEL and FLIP last one cycle, PARITY and FLOOD at most
+       ``max(S, 9)`` cycles where the array settles within ``S`` cycles of a
+       phase (``S = 28`` here, see below). Exactly one commit per decode, held
+       until taken, OVERRUN exactly when the decode reached FLIP by the limit,
+       a decode started exactly when the window is full in a running session
+       with no commit waiting, DONE only after the last commit, BUSY exact
+     - prove (PDR), unbounded
+   * - ``dec_ctrl_limit``
+     - as above, DECODE_LIMIT up to 12
+     - A decode with a nonzero DECODE_LIMIT ``L`` reaches FLIP at most
+       ``max(L, 8) + 2`` cycles after it starts
+     - bmc, depth 24
+   * - ``dec_frame``
+     - ``etq_dec_frame`` (``D = 3``), engines, round state and events free
+     - At most one commit taken per cycle, exactly one commit record for each
+       commit taken, with its type, flips, logical flip, LAST, OVERRUN,
+       session and first and last round from a reference count of committed
+       rows. Exactly one end record per session, after its commits, with the
+       session number and basis. A stopped session with quiet engines ends
+       within three cycles
+     - bmc, depth 32
+   * - ``dec_out``
+     - ``etq_dec_out``, one data bit
+     - TVALID and TDATA held until accepted, TLAST with every record, every
+       record offered once and in order, and a drop only when all 8 slots
+       stay full through the cycle
+     - prove (PDR), unbounded
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cut
+     - Where
+     - Kept intact
+   * - The processing-element array is replaced by free change and odd
+       flags. The array must settle: no change is reported from cycle ``S``
+       of a phase on. The simulation checker asserts this bound on the real
+       array with ``S = 2D * V + 4``, the vertices of the window plus the
+       reduction stages
+     - ``dec_ctrl``, ``dec_ctrl_limit``
+     - The whole phase controller
+   * - Offsets lie within -8 to 7, N_ROUNDS and ROUND_TIMEOUT within 0 to 4,
+       the basis is fixed, and sessions start only after an idle cycle and
+       stop at a free STOP. Records arrive only from the first session on,
+       as the intake passes them. One proof gives records to the ancillas and
+       the other to the data qubits, so that each converges
+     - ``dec_rounds``, ``dec_rounds_data``
+     - Classification, placement, fills, timers, the round window, final
+       row, FIFOs, data buffer and counts
+   * - Engine commits, busy and done flags, the data row and the event
+       counts are free. Commits keep their contract: only in a session and
+       not in its first cycle, held with their data until taken, covered by
+       busy, and with 1 to ``2D`` rows. The basis is fixed
+     - ``dec_frame``
+     - Session control, commit selection, round numbering, frames and both
+       record formats
+   * - Records are one bit wide, because every bit takes the same path
+       through the staging
+     - ``dec_out``
+     - Slots, pointers, level and drop
+
+.. list-table:: Last run of ``python3 formal/run.py --filter '^dec_' --jobs 2`` (load average about 30 on 8 cores)
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Seconds
+   * - ``dec_ctrl``
+     - PASS
+     - 4
+   * - ``dec_ctrl_limit``
+     - PASS
+     - 2
+   * - ``dec_frame``
+     - PASS
+     - 32
+   * - ``dec_out``
+     - PASS
+     - 8
+   * - ``dec_rounds``
+     - PASS
+     - 71
+   * - ``dec_rounds_data``
+     - PASS
+     - 31
+
+The six proofs took 149 s of job time and 91 CPU seconds. ``dec_rounds`` is
+bounded at 10 steps because its last step alone took about 50 s in trial runs.
+A session's first records reach the counts at step 8, so the counts are
+checked for the records of two cycles, the second judged against the first's
+placements, and ROUNDS for the records of five. An earlier harness with
+records to every qubit and free 16-bit offsets had reached only step 7 after
+two minutes, so the records now go to the ancillas in one proof and to the
+data qubits in the other. ``dec_out`` with free 128-bit records passed in
+251 s, against 8 s with one bit.
+
+Each proof was seen to fail on a copy of its unit with a planted fault, which
+is never put in the product.
+
+``dec_rounds_data`` found a fault in the design. A session stopped with a
+data or round timer at zero filled its missing bits in the first cycle of
+the next session, because the clear takes effect at the end of that cycle, so
+the new session counted MISSING and raised TIMEOUT for the old one. Both
+timeouts now wait until the session's first cycle has passed.
+
+In simulation, ``rtl/etq_dec_common.f`` reads ``formal/etq_dec_sim.f``,
+which binds ``etq_dec_rounds_rules``, ``etq_dec_ctrl_rules`` (into each
+engine, checking the decode limit as well), ``etq_dec_session_rules`` and
+``etq_dec_out_rules`` into every decoder simulation of both builds, with the
+full record width. The contracts that the proofs assume are asserted there,
+including the settling bound of the real array.
+
+The decoder proofs leave out the defect bits of each detector row and each
+commit's flips (the testbench's model checks both), the moment of a timeout
+fill (only that a fill is legal and counted), ancilla and data records in the
+same cycle, the check that every owed row leaves a FIFO that is read (its
+drain needs more steps than the proofs have, so only simulation reaches it), rounds beyond the proofs' depths, the processing-element array,
+the engine's row loading and window slide, the register file, the intake and
+the top level.
