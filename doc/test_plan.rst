@@ -106,7 +106,8 @@ model has checks of its own that take their expected values from elsewhere.
    * - Boundary in space and in time, odd clusters merging, many growth
        steps, DECODE_LIMIT at a decode's length, a full detector-row FIFO, a
        full output staging, STOP with ``N_ROUNDS > 0``, shared and unmapped
-       slots, the session number wrap
+       slots, the session number wrap, register writes whose address and
+       data arrive in different cycles
      - ``dec_closure_*`` (``dv/dec/closure/README.rst``)
    * - A sequencer's real result stream
      - ``dec_system_small``

@@ -2,10 +2,14 @@
 
 from dataclasses import dataclass, field
 
+from cocotb.triggers import RisingEdge
+
 import dec_model.engine as engine_module
 from dec_model import DecoderModel
 from dec_model.geometry import TYPES
 from dec_model.window import FULL, SPACE, TIME_BOUNDARY, WindowGraph
+from dec.tb.env import REG_TAIL
+from tb.common import value_of
 
 
 @dataclass
@@ -139,3 +143,123 @@ class LimitModel(DecoderModel):
         if self.decode_limit > 8:
             for t in TYPES:
                 self.engines[t].overrun_all = t in self.overruns
+
+
+@dataclass
+class SplitWrite:
+    """What the pins showed for one write whose halves were offered apart."""
+
+    addr: int
+    data: int
+    first: str
+    aw_taken: int = None
+    w_taken: int = None
+    accepted: int = None
+    answered: int = None
+    taken: int = None
+    resp: int = None
+    expected_resp: int = None
+    problems: list = field(default_factory=list)
+
+
+async def split_write(env, addr, data, first="aw", gap=2, stall=0, limit=200):
+    """Offer AW and W of one write `gap` cycles apart, `first` of them first, and
+    hold BREADY low for `stall` cycles of the response. Returns a SplitWrite.
+
+    The master cannot separate the channels, so they are driven on the pins
+    while it is idle. Its B sink is paused to hold BREADY low, and the
+    responses it queues are taken away, since a full queue also holds BREADY low."""
+    dut = env.dut
+    sink = env.axil.driver.master.write_if.b_channel
+    result = SplitWrite(addr, data, first)
+    valid = {"aw": dut.i_s_axil_awvalid, "w": dut.i_s_axil_wvalid}
+    ready = {"aw": dut.o_s_axil_awready, "w": dut.o_s_axil_wready}
+    taken = {"aw": None, "w": None}
+    second = "w" if first == "aw" else "aw"
+    predictor = env.predictor
+    predictor.flush(before=env.cycle)
+    expected = []
+    model_write = predictor.take_write
+
+    def take_write(cycle, item):
+        model_write(cycle, item)
+        expected.append(predictor.expected_resps[-1][3])
+
+    predictor.take_write = take_write
+    env.reg_busy += 1
+    env.reg_wake.set()
+    try:
+        # Offer the first half
+        sink.pause = stall > 0
+        await RisingEdge(dut.i_clk)
+        dut.i_s_axil_awaddr.value = addr
+        dut.i_s_axil_awprot.value = 0
+        dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
+        dut.i_s_axil_wstrb.value = 0xF
+        valid[first].value = 1
+        valid[second].value = 0
+        offered = None
+        waited = 0
+        while taken["aw"] is None or taken["w"] is None:
+            await RisingEdge(dut.i_clk)
+            cycle = env.cycle
+            waited += 1
+            for half in ("aw", "w"):
+                if taken[half] is None and value_of(valid[half]) == 1 and value_of(ready[half]) == 1:
+                    taken[half] = cycle
+                    valid[half].value = 0
+            if value_of(dut.o_s_axil_bvalid) == 1:
+                result.problems.append(f"cycle {cycle}: BVALID before both halves were taken")
+
+            # Offer the second half after the gap
+            if offered is None and waited >= gap:
+                valid[second].value = 1
+                offered = cycle
+            if waited > limit:
+                raise RuntimeError(f"split write {addr:#07x} not accepted within {limit} cycles")
+        result.aw_taken, result.w_taken = taken["aw"], taken["w"]
+        result.accepted = max(taken.values())
+
+        # Wait for the response and hold it
+        held = 0
+        while result.taken is None:
+            await RisingEdge(dut.i_clk)
+            cycle = env.cycle
+            bvalid = value_of(dut.o_s_axil_bvalid)
+            if result.answered is None and bvalid == 1:
+                result.answered = cycle
+                result.resp = value_of(dut.o_s_axil_bresp)
+            elif result.answered is not None:
+                if bvalid != 1:
+                    result.problems.append(f"cycle {cycle}: BVALID dropped before BREADY")
+                elif value_of(dut.o_s_axil_bresp) != result.resp:
+                    result.problems.append(f"cycle {cycle}: BRESP changed while held")
+            if result.answered is not None and value_of(dut.i_s_axil_bready) == 1 and bvalid == 1:
+                result.taken = cycle
+            if result.answered is not None:
+                held += 1
+                if held >= stall:
+                    sink.pause = False
+            if cycle > result.accepted + limit:
+                raise RuntimeError(f"split write {addr:#07x} not answered within {limit} cycles")
+            while not sink.empty():
+                sink.recv_nowait()
+        await RisingEdge(dut.i_clk)
+        if value_of(dut.o_s_axil_bvalid) == 1:
+            result.problems.append(f"cycle {env.cycle}: BVALID still high after the response was taken")
+        while not sink.empty():
+            sink.recv_nowait()
+
+        # Take the model's response to the write
+        await RisingEdge(dut.i_clk)
+        env.predictor.flush(before=env.cycle)
+        if len(expected) != 1:
+            result.problems.append(f"the model took {len(expected)} writes, 1 was offered")
+        else:
+            result.expected_resp = expected[0]
+    finally:
+        del predictor.take_write
+        sink.pause = False
+        env.reg_busy -= 1
+        env.reg_tail = REG_TAIL
+    return result

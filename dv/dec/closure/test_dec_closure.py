@@ -3,7 +3,7 @@
 import cocotb
 import pyuvm
 
-from closure_lib import LimitModel, ShapeLog, summary
+from closure_lib import LimitModel, ShapeLog, split_write, summary
 from dec.errors.errors_lib import (
     BacklogModel,
     Plan,
@@ -18,6 +18,7 @@ from dec.errors.errors_lib import (
     run_plan,
 )
 from dec.tb.env import QUIET_CYCLES, REG_TAIL, DecSequence, DecTest
+from dec.tb.predictor import resp_code
 from dec.tb.regs import STATUS_ACTIVE, STATUS_BUSY, quiet_registers
 from dec.tb.scoreboard import check_reads
 from dec.tb.stimulus import Schedule, error_session, pack_record
@@ -1015,3 +1016,81 @@ class error_registers(DecTest):
     bit and counter cleared one by one."""
 
     sequence = ErrorRegistersSequence
+
+
+# Write address and data apart
+
+UNMAPPED = 0x030
+
+
+class SplitWritesSequence(DecSequence):
+    async def body(self):
+        env = self.env
+        rng = seeded(cocotb.RANDOM_SEED)
+        await env.start()
+        d = env.build.d
+        verdict = env.register_verdict
+
+        async def steps():
+            targets = ((rm.REG_IRQ_ENABLE, 0xFF), (rm.REG_DECODE_LIMIT, 0xFFFF), (rm.REG_ROUND_TIMEOUT, 0xFFFFFF),
+                       (UNMAPPED, 0))
+            cases = [(addr, mask, first, stall) for stall in (0, 5) for first in ("aw", "w")
+                     for addr, mask in targets]
+            answers = {0: 0, 2: 0}
+            for number, (addr, mask, first, stall) in enumerate(cases):
+                gap = 2 + number % 3
+                data = int(rng.integers(0, 1 << 32))
+                result = await split_write(env, addr, data, first=first, gap=gap, stall=stall)
+                label = f"{first.upper()} first, gap {gap}, BREADY low {stall}: write {data:#010x} to {addr:#07x}"
+                for problem in result.problems:
+                    verdict.fail(f"{label}: {problem}")
+
+                # Check the intent on the model
+                meant = resp_code("SLVERR" if addr == UNMAPPED else "OKAY")
+                assert result.expected_resp == meant, f"{label}: the model answers {result.expected_resp}"
+                answers[meant] += 1
+
+                # Compare the response on the pins
+                if result.resp != result.expected_resp:
+                    verdict.fail(f"{label}: BRESP {result.resp}, expected {result.expected_resp}")
+                if result.answered != result.accepted + 1:
+                    verdict.fail(f"{label}: accepted in cycle {result.accepted}, answered in cycle"
+                                 f" {result.answered}, expected {result.accepted + 1}")
+                if stall and result.taken < result.answered + stall:
+                    verdict.fail(f"{label}: response taken in cycle {result.taken} with BREADY held low")
+
+                # Read back and compare with the model
+                count = len(env.predictor.reads)
+                await env.read(addr)
+                await env.cycles(2)
+                env.predictor.flush(before=env.cycle)
+                (read,) = env.predictor.reads[count:]
+                model_value = read.expected
+                if addr != UNMAPPED:
+                    assert model_value == data & mask, f"{label}: the model reads {model_value:#x}"
+                if read.data != model_value or read.resp != read.expected_resp:
+                    verdict.fail(f"{label}: read {read.data:#x} resp {read.resp}, expected {model_value:#x}"
+                                 f" resp {read.expected_resp}")
+                env.log.info(f"{label}: AW taken in cycle {result.aw_taken}, W in {result.w_taken}, answered"
+                             f" in {result.answered} BRESP {result.resp} (model {result.expected_resp}),"
+                             f" taken in {result.taken}, reads {read.data:#x} (model {model_value:#x})")
+            env.log.info(f"{len(cases)} split writes, {answers[0]} meant OKAY and {answers[2]} SLVERR")
+            await env.check_registers("after the split writes")
+
+            # Run a whole session
+            qmap = new_map(env, rng)
+            plan = Plan(qmap, noise_session(env, 1, 2 * d, 0.02, rng), rng, clean_timing(env))
+            run = await run_plan(env, plan)
+            assert run.end is not None, f"session {run.number}: no end record"
+            await env.finish("split_writes")
+
+        await env.run(steps(), max_cycles=20_000)
+
+
+@pyuvm.test()
+class split_writes(DecTest):
+    """Writes to IRQ_ENABLE, DECODE_LIMIT, ROUND_TIMEOUT and an unmapped address
+    with AW and W offered two to four cycles apart in both orders, with and
+    without BREADY held low, then a whole session."""
+
+    sequence = SplitWritesSequence
