@@ -7,9 +7,11 @@ import hashlib
 import os
 import re
 import resource
+import signal
 import subprocess
 import sys
 import time
+import threading
 import tomllib
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -137,13 +139,28 @@ def run_one(entry, build_root, sim):
     start = time.time()
     build.mkdir(parents=True, exist_ok=True)
     with open(build / "sim.log", "w") as log:
-        try:
-            proc = subprocess.run(cmd, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=entry.get("timeout", 1200))
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            code = "timeout"
-    return entry, build, code, time.time() - start
+        code, cpu = run_timed(cmd, env, log, entry.get("timeout", 1200))
+    return entry, build, code, time.time() - start, cpu
+
+
+def run_timed(cmd, env, log, timeout):
+    """Run a command and give its exit code and the CPU seconds of its process tree."""
+    proc = subprocess.Popen(cmd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                            start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        os.killpg(proc.pid, signal.SIGKILL)
+
+    # Reap the child here rather than through Popen, so that its resource use is kept
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    code = "timeout" if expired.is_set() else proc.returncode
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def read_results(build):
@@ -191,10 +208,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, t, build_root, args.sim) for t in tests]
         for future in concurrent.futures.as_completed(futures):
-            entry, build, code, seconds = future.result()
+            entry, build, code, seconds, cpu = future.result()
             job_seconds += seconds
             cases = read_results(build)
-            print(f"  run   {entry['name']} took {seconds:.0f} s")
+            print(f"  run   {entry['name']} took {seconds:.0f} s, CPU {cpu:.0f} s")
             if cases is None or not cases:
                 failed += 1
                 problems.append(f"{entry['name']}: no results (exit {code}), see {build}/sim.log")
