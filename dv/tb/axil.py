@@ -218,6 +218,11 @@ class AxilMonitor(uvm_monitor):
 
     def bind(self, dut):
         self.dut = dut
+        self.pins = {name: getattr(dut, name) for name in (
+            "i_s_axil_awvalid", "o_s_axil_awready", "i_s_axil_awaddr", "i_s_axil_wvalid", "o_s_axil_wready",
+            "i_s_axil_wdata", "o_s_axil_bvalid", "i_s_axil_bready", "o_s_axil_bresp", "i_s_axil_arvalid",
+            "o_s_axil_arready", "i_s_axil_araddr", "o_s_axil_rvalid", "i_s_axil_rready", "o_s_axil_rdata",
+            "o_s_axil_rresp")}
 
     def clear(self):
         """Forget handshakes not yet paired, as a reset does."""
@@ -226,23 +231,23 @@ class AxilMonitor(uvm_monitor):
         self._ar = []
 
     def sample(self, cycle):
-        dut = self.dut
-        if value_of(dut.i_s_axil_awvalid) == 1 and value_of(dut.o_s_axil_awready) == 1:
-            self._aw.append((cycle, value_of(dut.i_s_axil_awaddr)))
-        if value_of(dut.i_s_axil_wvalid) == 1 and value_of(dut.o_s_axil_wready) == 1:
-            self._w.append((cycle, value_of(dut.i_s_axil_wdata)))
+        pin = self.pins
+        if value_of(pin["i_s_axil_awvalid"]) == 1 and value_of(pin["o_s_axil_awready"]) == 1:
+            self._aw.append((cycle, value_of(pin["i_s_axil_awaddr"])))
+        if value_of(pin["i_s_axil_wvalid"]) == 1 and value_of(pin["o_s_axil_wready"]) == 1:
+            self._w.append((cycle, value_of(pin["i_s_axil_wdata"])))
         while self._aw and self._w:
             (aw_cycle, addr), (w_cycle, data) = self._aw.pop(0), self._w.pop(0)
             self.ap.write(RegAccess("write", max(aw_cycle, w_cycle), addr=addr, data=data))
-        if value_of(dut.o_s_axil_bvalid) == 1 and value_of(dut.i_s_axil_bready) == 1:
+        if value_of(pin["o_s_axil_bvalid"]) == 1 and value_of(pin["i_s_axil_bready"]) == 1:
             self.responses += 1
-            self.ap.write(RegAccess("response", cycle, resp=value_of(dut.o_s_axil_bresp)))
-        if value_of(dut.i_s_axil_arvalid) == 1 and value_of(dut.o_s_axil_arready) == 1:
-            self._ar.append((cycle, value_of(dut.i_s_axil_araddr)))
-        if value_of(dut.o_s_axil_rvalid) == 1 and value_of(dut.i_s_axil_rready) == 1 and self._ar:
+            self.ap.write(RegAccess("response", cycle, resp=value_of(pin["o_s_axil_bresp"])))
+        if value_of(pin["i_s_axil_arvalid"]) == 1 and value_of(pin["o_s_axil_arready"]) == 1:
+            self._ar.append((cycle, value_of(pin["i_s_axil_araddr"])))
+        if value_of(pin["o_s_axil_rvalid"]) == 1 and value_of(pin["i_s_axil_rready"]) == 1 and self._ar:
             ar_cycle, addr = self._ar.pop(0)
-            self.ap.write(RegAccess("read", cycle, addr=addr, data=value_of(dut.o_s_axil_rdata),
-                                    resp=value_of(dut.o_s_axil_rresp), first=ar_cycle))
+            self.ap.write(RegAccess("read", cycle, addr=addr, data=value_of(pin["o_s_axil_rdata"]),
+                                    resp=value_of(pin["o_s_axil_rresp"]), first=ar_cycle))
 
 
 class AxilAgent(uvm_agent):

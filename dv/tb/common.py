@@ -2,7 +2,11 @@
 
 import cocotb
 from cocotb.triggers import ClockCycles, First, RisingEdge
+from cocotb.types._resolve import RESOLVE_X
 from cocotb.utils import get_sim_time
+
+# Weak levels read as strong ones, as in cocotb's own conversion
+_WEAK_LEVELS = str.maketrans({"L": "0", "H": "1"})
 
 
 class WatchdogExpired(Exception):
@@ -11,10 +15,25 @@ class WatchdogExpired(Exception):
 
 def value_of(handle):
     """Integer value of a port, or None while any bit is X or Z."""
+    # Parse the simulator's bit string here, because a LogicArray built for
+    # every read of every port in every cycle costs more than the sampling itself
+    text = handle._handle.get_signal_val_binstr().translate(_WEAK_LEVELS)
+    if "-" in text:
+        return None
     try:
-        return int(handle.value)
+        return int(text, 2)
     except ValueError:
         return None
+
+
+if RESOLVE_X is not None:
+    # Keep cocotb's conversion where COCOTB_RESOLVE_X gives X and Z a value
+    def value_of(handle):
+        """Integer value of a port, or None while any bit is X or Z."""
+        try:
+            return int(handle.value)
+        except ValueError:
+            return None
 
 
 class CycleClock:

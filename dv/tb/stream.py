@@ -39,6 +39,8 @@ class ResultMonitor(uvm_monitor):
         self.errors = errors
         self.released = released
         self.slots = len(dut.o_res_tdata) // (8 * SLOT_BYTES)
+        self.tvalid = dut.o_res_tvalid
+        self.tready = dut.i_res_tready
         stream = PortBus(dut, "res", tdata=dut.o_res_tdata, tkeep=dut.o_res_tkeep,
                          tvalid=dut.o_res_tvalid, tready=dut.i_res_tready)
         self.sink = AxiStreamSink(stream, dut.i_clk, dut.i_rst_n, reset_active_level=False)
@@ -51,8 +53,8 @@ class ResultMonitor(uvm_monitor):
     def sample(self, cycle):
         dut = self.dut
         release = self.released()
-        valid = value_of(dut.o_res_tvalid)
-        ready = value_of(dut.i_res_tready)
+        valid = value_of(self.tvalid)
+        ready = value_of(self.tready)
         if ready == 0 and release is not None and cycle > release:
             self.ready_low = True
         # A transfer is held only out of reset, and reset may withdraw it

@@ -51,9 +51,18 @@ class ControlMonitor(uvm_monitor):
         self.reset_release = None
         self.epoch_first = None
         self.irq = []
+        self.reset_pin = dut.i_rst_n
+        self.irq_pin = dut.o_irq
+        self.quiet_in_reset = [(name, getattr(dut, name)) for name in (
+            "o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_arready", "o_s_axil_rvalid",
+            "o_adc_tready", "o_dac_tvalid", "o_res_tvalid", "o_irq", "o_dac_tdata")]
+        self.adc_ready_pin = dut.o_adc_tready
+        self.dac_valid_pin = dut.o_dac_tvalid
+        self.adc_ready_all = (1 << build.n_lines) - 1
+        self.dac_valid_all = (1 << build.n_drive) - 1
 
     def sample_reset(self, cycle):
-        reset_n = value_of(self.dut.i_rst_n)
+        reset_n = value_of(self.reset_pin)
         if reset_n == 0:
             if cycle - 1 not in self.reset_cycles:
                 self.reset_start = cycle
@@ -65,21 +74,18 @@ class ControlMonitor(uvm_monitor):
             self.reset_release = cycle
 
     def sample_irq(self, cycle):
-        self.irq.append(value_of(self.dut.o_irq))
+        self.irq.append(value_of(self.irq_pin))
 
     def check_rules(self, cycle):
-        dut = self.dut
         # Outputs in cycle k follow the reset sampled by edge k-1
         if cycle - 1 in self.reset_cycles:
-            for name in ("o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_arready",
-                         "o_s_axil_rvalid", "o_adc_tready", "o_dac_tvalid", "o_res_tvalid", "o_irq",
-                         "o_dac_tdata"):
-                if value_of(getattr(dut, name)) != 0:
+            for name, pin in self.quiet_in_reset:
+                if value_of(pin) != 0:
                     self.errors.append(f"cycle {cycle}: {name} is not low in reset")
         if self.reset_release is not None and cycle > self.reset_release:
-            if value_of(dut.o_adc_tready) != (1 << self.build.n_lines) - 1:
+            if value_of(self.adc_ready_pin) != self.adc_ready_all:
                 self.errors.append(f"cycle {cycle}: o_adc_tready is not high out of reset")
-            if value_of(dut.o_dac_tvalid) != (1 << self.build.n_drive) - 1:
+            if value_of(self.dac_valid_pin) != self.dac_valid_all:
                 self.errors.append(f"cycle {cycle}: o_dac_tvalid is not high out of reset")
 
 
@@ -124,19 +130,27 @@ class EtqEnv(uvm_env):
         # Sample every port from one loop in a fixed order, so the ADC driver
         # already knows of a START accepted by the same edge
         await self.started.wait()
-        clock = self.dut.i_clk
+        edge = RisingEdge(self.dut.i_clk)
+        tick = self.clock.tick
+        control = self.control
+        axil = self.axil.monitor
+        dac = self.dac.monitor
+        results = self.results.monitor
+        adc = self.adc.monitor
+        adc_driver = self.adc.driver
+        dac_driver = self.dac.driver
         while True:
-            await RisingEdge(clock)
-            cycle = self.clock.tick()
-            self.control.sample_reset(cycle)
-            self.axil.monitor.sample(cycle)
-            self.dac.monitor.sample(cycle)
-            self.control.sample_irq(cycle)
-            self.results.monitor.sample(cycle)
-            self.control.check_rules(cycle)
-            self.adc.monitor.sample(cycle)
-            self.adc.driver.drive(cycle + 1)
-            self.dac.driver.drive(cycle + 1)
+            await edge
+            cycle = tick()
+            control.sample_reset(cycle)
+            axil.sample(cycle)
+            dac.sample(cycle)
+            control.sample_irq(cycle)
+            results.sample(cycle)
+            control.check_rules(cycle)
+            adc.sample(cycle)
+            adc_driver.drive(cycle + 1)
+            dac_driver.drive(cycle + 1)
 
 
 class TopEnv:
