@@ -1,11 +1,18 @@
 """Converter agents: ADC lines driven from a stimulus model, DAC channels observed."""
 
+import numpy as np
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_component, uvm_monitor, uvm_transaction
 
 from model import regmap as rm
 from tb.common import value_of
 
 WORD_BITS = 128
+
+
+def pack_samples(samples):
+    """The word of eight integer samples, packed as regmap.pack_word packs it."""
+    fields = (np.asarray(samples, dtype=np.int64) & 0xFFFF).astype("<u2")
+    return int.from_bytes(fields.tobytes(), "little")
 
 
 class AdcItem(uvm_transaction):
@@ -61,7 +68,7 @@ class AdcDriver(uvm_component):
             value = 0
             valid = 0
             for line in range(self.n_lines):
-                value |= rm.pack_word(self.stimulus.port_word(line, word)) << (WORD_BITS * line)
+                value |= pack_samples(self.stimulus.port_word(line, word)) << (WORD_BITS * line)
                 valid |= int(self.stimulus.word_valid(line, word)) << line
         else:
             value = 0
@@ -76,11 +83,11 @@ class AdcMonitor(uvm_monitor):
 
     def bind(self, dut):
         self.dut = dut
+        self.pins = (dut.i_adc_tdata, dut.i_adc_tvalid, dut.o_adc_tready)
 
     def sample(self, cycle):
-        dut = self.dut
-        self.ap.write(AdcItem(cycle, value_of(dut.i_adc_tdata), value_of(dut.i_adc_tvalid),
-                              value_of(dut.o_adc_tready)))
+        tdata, tvalid, tready = self.pins
+        self.ap.write(AdcItem(cycle, value_of(tdata), value_of(tvalid), value_of(tready)))
 
 
 class AdcAgent(uvm_agent):
@@ -122,11 +129,11 @@ class DacMonitor(uvm_monitor):
 
     def bind(self, dut):
         self.dut = dut
+        self.pins = (dut.o_dac_tdata, dut.o_dac_tvalid, dut.i_dac_tready)
 
     def sample(self, cycle):
-        dut = self.dut
-        self.ap.write(DacItem(cycle, value_of(dut.o_dac_tdata), value_of(dut.o_dac_tvalid),
-                              value_of(dut.i_dac_tready)))
+        tdata, tvalid, tready = self.pins
+        self.ap.write(DacItem(cycle, value_of(tdata), value_of(tvalid), value_of(tready)))
 
 
 class DacAgent(uvm_agent):
