@@ -3,11 +3,9 @@
 import bisect
 from dataclasses import dataclass
 
-import numpy as np
-
 from . import regmap as rm
 from .branch import BranchModel
-from .player import ChannelPlayer, Start, arbitrate
+from .player import SILENT, ChannelPlayer, Start, arbitrate
 from .readout import NcoLaw, ToneReadout
 from .registers import ModelAmbiguity, Registers
 from .sequencer import QueueModel
@@ -105,7 +103,7 @@ class Prediction:
                 if player is None:
                     break
                 return player.word(cycle - run.w0)
-        return np.full(8, np.nan)
+        return SILENT
 
     def counter_range(self, counter, cycle):
         """(low, high) value of COUNT[counter] as held in a cycle."""

@@ -10,6 +10,10 @@ from .registers import ModelAmbiguity
 # Envelope writes this many cycles before a DAC word are in the RAM for sure
 ENV_SETTLE = 40
 
+# One word that must be exactly zero, shared and read-only
+SILENT = np.full(8, np.nan)
+SILENT.flags.writeable = False
+
 
 def _dsp():
     from . import dsp
@@ -113,5 +117,5 @@ class ChannelPlayer:
     def word(self, word):
         """Ideal samples of one word, NaN where the sample must be exactly zero."""
         if word < 0 or word >= self.words:
-            return np.full(8, np.nan)
+            return SILENT
         return self.ideal[8 * word:8 * word + 8]

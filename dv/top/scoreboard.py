@@ -5,6 +5,7 @@ from pyuvm import uvm_subscriber
 
 from model import regmap as rm
 from model.dsp import PLAYER_TOLERANCE
+from model.player import SILENT
 from model.readback import ReadModel
 
 SHOW = 12
@@ -77,22 +78,24 @@ class DacScoreboard(Checker):
         self.played = 0
         build = prediction.build
         last_cycle = env.cycle if last_cycle is None else last_cycle
+        mask = (1 << 128) - 1
         for cycle in range(first_cycle, last_cycle + 1):
             raw = env.dac[cycle - 1]
             for channel in range(build.n_drive):
                 want = prediction.dac_word(channel, cycle)
-                zero = np.isnan(want)
                 self.compared += 8
                 if raw is None:
                     self.fail(f"cycle {cycle}: channel {channel} DAC word is not known (X or Z)")
                     continue
-                word = (raw >> (128 * channel)) & ((1 << 128) - 1)
-                if zero.all():
+                word = (raw >> (128 * channel)) & mask
+                # Test the shared silent word first, as most words lie outside pulses
+                if want is SILENT or np.isnan(want).all():
                     if word:
                         self.fail(f"cycle {cycle}: channel {channel} DAC word {rm.unpack_word(word)},"
                                   f" expected all zero")
                         self._mark(prediction, channel, cycle, range(8))
                     continue
+                zero = np.isnan(want)
                 got = np.array(rm.unpack_word(word), dtype=np.float64)
                 target = np.clip(want, -32768, 32767)
                 bad = [k for k in range(8) if (zero[k] and got[k] != 0)
