@@ -293,7 +293,9 @@ class TopEnv:
         self.uvm.dac.driver.idle()
         if self.own_phases:
             uvm_run_phase.traverse(self.uvm)
-        Clock(dut.i_clk, CLOCK_NS, unit="ns").start()
+        # Toggle the clock in the simulator interface, because a Python clock costs two
+        # wake-ups and a scheduled write in every cycle
+        Clock(dut.i_clk, CLOCK_NS, unit="ns", impl="gpi").start()
         self.uvm.started.set()
         await ClockCycles(dut.i_clk, RESET_CYCLES)
         dut.i_rst_n.value = 1
