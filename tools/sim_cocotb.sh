@@ -16,10 +16,27 @@ export COCOTB_TEST_MODULES=$modules
 export COCOTB_TOPLEVEL=$top
 export COCOTB_RESULTS_FILE=$build/results.xml
 export COCOTB_RANDOM_SEED=${COCOTB_RANDOM_SEED:-1}
-PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
-export PYGPI_PYTHON_BIN
-GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
-export GPI_USERS
+
+# Ask cocotb-config once for every run that shares ETQ_SIM_CACHE, because each
+# call starts Python and the four of them cost about half a CPU second
+cache=${ETQ_SIM_CACHE:-}
+answers=$cache/cocotb-$(command -v cocotb-config | cksum | cut -d' ' -f1).env
+if [ -n "$cache" ] && [ -f "$answers" ]; then
+  # shellcheck disable=SC1090
+  source "$answers"
+else
+  PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
+  GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+  VPI_LIB=$(cocotb-config --lib-name-path vpi icarus)
+  if [ -n "$cache" ]; then
+    # Write a new file and rename it, so that a parallel run never reads half of one
+    mkdir -p "$cache"
+    part=$(mktemp "$answers.XXXXXX")
+    declare -p PYGPI_PYTHON_BIN GPI_USERS VPI_LIB >"$part"
+    mv -f "$part" "$answers"
+  fi
+fi
+export PYGPI_PYTHON_BIN GPI_USERS
 
 # ETQ_RANDOM_INIT asks for a random two-state start of every flop of the top
 random_init=()
@@ -33,4 +50,4 @@ rm -f "$COCOTB_RESULTS_FILE"
 echo "sim_cocotb: $top with $modules in $build"
 cd "$build"
 poppy sim --stop-after-errors 1 "$@" ${random_init[@]+"${random_init[@]}"} --top "$top" --timescale 1ns/1ps \
-  -vpi "$(cocotb-config --lib-name-path vpi icarus)"
+  -vpi "$VPI_LIB"
