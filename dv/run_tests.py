@@ -132,6 +132,7 @@ def run_one(entry, build_root, sim):
         env["COCOTB_TEST_FILTER"] = entry["testcase"]
     for name, value in entry.get("env", {}).items():
         env[name] = str(value)
+    env.setdefault("ETQ_SIM_CACHE", str(build_root / "cache"))
     if sim == "verilator":
         cmd = verilator_command(entry, build_root, build)
     else:
