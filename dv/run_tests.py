@@ -55,6 +55,32 @@ def load_list(path):
     return names
 
 
+def load_costs():
+    """Expected CPU seconds of each run, from the committed list."""
+    costs = {}
+    path = ROOT / "dv" / "run_costs.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].split()
+            if line:
+                costs[line[0]] = float(line[1])
+    return costs
+
+
+def longest_first(tests):
+    """Order runs by expected cost, a manifest's `cost` before the list's, so
+    that the long ones start first and the short ones fill the gaps. A run
+    without either takes the middle cost of the others."""
+    listed = load_costs()
+    known = sorted(listed.values())
+    middle = known[len(known) // 2] if known else 0.0
+
+    def cost(entry):
+        return float(entry.get("cost", listed.get(entry["name"], middle)))
+
+    return sorted(tests, key=cost, reverse=True)
+
+
 def load_known_failures():
     known = {}
     path = ROOT / "dv" / "known_failures.txt"
@@ -207,7 +233,7 @@ def main():
     passed = failed = known_failed = 0
     problems = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, t, build_root, args.sim) for t in tests]
+        futures = [pool.submit(run_one, t, build_root, args.sim) for t in longest_first(tests)]
         for future in concurrent.futures.as_completed(futures):
             entry, build, code, seconds, cpu = future.result()
             job_seconds += seconds
