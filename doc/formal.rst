@@ -32,6 +32,16 @@ cannot turn a counterexample on a design with memories into a trace, so such a
 run ends in ERROR rather than FAIL. For a trace, run the same ``.sby`` with
 ``smtbmc yices`` at the failing depth.
 
+A proof can be split into several ``.sby`` files that run the same harness and
+differ only in the checks that they keep. Each such file removes the other
+checks with ``chformal -assert -remove`` after ``prep``, so that ABC and the
+solvers see a smaller cone of logic, and together the files of a split proof
+keep every assertion of their harness. ``timebase_word`` goes one step
+further and turns the checks that ``timebase_state`` proves into assumptions
+(``chformal -assert2assume``), which makes the word count checks inductive.
+Its PASS holds only while ``timebase_state`` passes, and ``make formal`` runs
+both.
+
 Every property is a clocked ``assert property`` of one expression and is also
 legal concurrent SVA. The units are read with ``read_slang
 --ignore-assertions``, because their own assertions use implications that Yosys
@@ -58,28 +68,36 @@ Proofs
        one response per request, address and data passed unchanged, SLVERR
        exactly on a bank error or refusal
      - prove (PDR), unbounded
-   * - ``result_stream``
+   * - ``result_stream_handshake``
      - ``etq_result_stream``, two tones
-     - AXI4-Stream rules, exactly one record or one drop per result, at most
-       16 staged records plus the offered transfer, records of a tone in
-       window order with no gap except a counted drop, payload unchanged
+     - AXI4-Stream rules: TVALID held and the payload stable until taken,
+       TVALID exactly when some TKEEP bit is set, TKEEP all set or all clear
+       in each slot, and zero data in an empty slot
+     - prove (PDR), unbounded
+   * - ``result_stream_tone0``, ``result_stream_tone1``
+     - as above, one proof for the records of each tone
+     - Exactly one record or one drop per result, at most 16 staged records
+       plus the offered transfer, records of the tone in window order with no
+       gap except a counted drop, payload unchanged, a stream that is ready
+       and gets no results empties
      - bmc, depth 14
    * - ``result_stream_cover``
      - as above
      - Reached: a drop after 16 staged records, a record taken after a stall
        and in the cycle in which another arrives
      - cover, depth 22
-   * - ``timebase_drain``
+   * - ``timebase_state``
      - ``etq_timebase``
-     - RUNNING, the stop cycle, exactly 64 drain cycles, IDLE, START_HELD,
-       the start pulse and the word count match the reference for any START
-       and STOP sequence
+     - RUNNING, the stop cycle, exactly 64 drain cycles, IDLE, START_HELD and
+       the start pulse match the reference for any START and STOP sequence,
+       and the pre-roll flag is set in exactly the first 16 running cycles
      - prove (PDR), unbounded
-   * - ``timebase_preroll``
+   * - ``timebase_word``
      - ``etq_timebase``
-     - As above, with the first running cycle at ``W = -16`` and the pre-roll
-       flag in exactly the first 16 running cycles
-     - prove (PDR), unbounded
+     - The word count reads zero while idle, starts at ``W = -16`` and steps
+       by one through the run and the drain, assuming the checks of
+       ``timebase_state``
+     - prove (k-induction, base case 72 steps), unbounded
    * - ``timebase_cover``
      - ``etq_timebase``
      - Reached: a drain into idle, and a held START that starts the next run
@@ -158,7 +176,7 @@ Abstractions
      - Last-close pick, close buffer, marker line, decision queue and record
        register
    * - Results at the stream are free, one per tone, numbered in window order
-     - ``result_stream``
+     - ``result_stream_*``
      - Staging, transfer slots and drop logic
    * - Outcomes at the drive queue are free within their contract: only
        after the wait command was delivered and before a STOP, and never both
@@ -196,51 +214,107 @@ Abstractions
 Results
 -------
 
-.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a shared machine)
+.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a machine shared with other work at a load average of about 30 on 8 cores)
    :header-rows: 1
 
    * - Proof
      - Result
-     - Seconds
+     - Wall seconds
+     - CPU seconds
    * - ``regs_axi``
      - PASS
+     - 3
      - 1
-   * - ``result_stream``
+   * - ``result_stream_handshake``
      - PASS
-     - 195
+     - 17
+     - 11
+   * - ``result_stream_tone0``
+     - PASS
+     - 60
+     - 43
+   * - ``result_stream_tone1``
+     - PASS
+     - 49
+     - 34
    * - ``result_stream_cover``
      - PASS
-     - 5
-   * - ``timebase_drain``
+     - 9
+     - 6
+   * - ``timebase_state``
      - PASS
-     - 111
-   * - ``timebase_preroll``
+     - 10
+     - 7
+   * - ``timebase_word``
      - PASS
-     - 117
+     - 12
+     - 8
    * - ``timebase_cover``
      - PASS
-     - 6
+     - 12
+     - 7
    * - ``branch``
      - PASS
-     - 230
+     - 393
+     - 265
    * - ``branch_cover``
      - PASS
-     - 229
+     - 377
+     - 275
    * - ``queues``
      - PASS
-     - 207 (82 with the present harness, below)
+     - 174
+     - 120
    * - ``boxcar``
      - PASS
-     - 141
+     - 287
+     - 191
    * - ``tone_results``
      - PASS
-     - 98
+     - 171
+     - 132
    * - ``tone_results_cover``
      - PASS
-     - 14
+     - 19
+     - 13
 
-The run took 11 minutes 18 seconds of wall time on a loaded machine. CI runs
-one proof per core, so its wall time cannot be less than the longest proof.
+The run took 14 minutes 30 seconds of wall time and 1,127 CPU seconds in all,
+against 1,569 CPU seconds for the proofs as they were before the split, each
+run alone beside one other job. CPU seconds are the process time that
+SymbiYosys reports for each proof. On a loaded machine a proof gets only part
+of a core, so its wall time was up to three times its CPU time. The five
+proofs of more than 100 CPU seconds (``branch``, ``branch_cover``, ``queues``,
+``boxcar`` and ``tone_results``) took between 171 s and 393 s, and every other
+proof took 60 s or less. CI runs one proof per core, so its wall time cannot
+be less than the longest proof.
+
+Before the split, in a run on the same machine one proof at a time beside one
+other job, ``result_stream`` took 299 s (240 CPU seconds), ``timebase_drain``
+261 s (150) and ``timebase_preroll`` 418 s (219), close to the 420 s time-out.
+The record checks of the two tones share no staging, so each record proof
+drops the other tone's data from its cone, and ABC's ``bmc3`` decides each in
+under a quarter of the yices run. The handshake rules hold from one cycle to
+the next, so PDR proves them for every depth. Most of the timebase's PDR time
+went into the 61-bit word count, whose checks need the drain counters of the
+unit and the reference to agree. The run state checks alone take PDR a few
+seconds, and under them the word count checks are proved by induction. The
+base case of ``timebase_word`` runs 72 steps, so that a fault in the drain
+ends in a counterexample rather than an undecided induction.
+
+Tried one at a time on the loaded machine, these settings did not make a
+proof faster and were not kept: yices for ``queues`` and ``tone_results``,
+bitwuzla and ``btormc`` for ``branch`` in place of ``bmc3``, ``bmc3`` with
+CaDiCaL or Glucose, ``scorr`` and ``dc2`` ahead of ``bmc3``, boolector,
+``smtbmc --syn`` and ``--nopresat`` for ``branch_cover``, memories mapped to
+registers before the AIGER model is written (which wrote the model of
+``boxcar`` four times faster, but ``bmc3`` then took longer), and splits of
+``branch`` by arm and by drive channel, ``queues`` by queue, ``boxcar`` into
+close and tag checks and ``tone_results`` into record and fixed-path checks,
+in each of which one part cost about as much as the whole proof. Building the
+table hold and the result timing of ``etq_fv_branch.sv`` into its inputs cut
+``branch`` from 245 to 170 CPU seconds, but ``branch_cover`` then took about
+twice as long to reach the same step, so the harness was left as it was.
+
 In a CI run with nothing else on the machine, ``queues`` took 236 s and
 ``branch`` 212 s, against the 420 s time-out. In an earlier CI run that shared
 the machine with a layout run, ``queues`` took 340 s, so its harness was made
@@ -249,29 +323,48 @@ and outcome rules built into the inputs, and reset in the first step only).
 Run with ``python3 formal/run.py --filter '^queues$'`` at the same time as the
 earlier harness on a loaded machine (load average 13 to 19 on 8 cores), it
 took 82 s and 83 s in two runs where the earlier harness took 199 s and 214 s.
-In the last CI run on 8 cores it took 65 s, and ``branch`` 169 s. Its last step had 127,440 variables and 98,812 conflicts against 278,575 and
-115,998. On copies of the design, the skip continuation placed one instruction
-too far still failed ``a_order`` at step 12, and a WINDOW from the pending list
-placed on the next sample still failed ``a_own_sample`` at step 7.
+In the last CI run on 8 cores it took 65 s, and ``branch`` 169 s. Its last
+step had 127,440 variables and 98,812 conflicts against 278,575 and 115,998.
+On copies of the design, the skip continuation placed one instruction too far
+still failed ``a_order`` at step 12, and a WINDOW from the pending list placed
+on the next sample still failed ``a_own_sample`` at step 7.
 
-``result_stream`` is bounded at 14 steps instead of 12 and ``tone_results`` at
-16 instead of 14. Tried alone, ``result_stream`` at 18 steps and
-``tone_results`` at 20 did not finish within the 420 s time-out. ``tone_results`` reached step 16 after
-202 s of that run, so a deeper bound would leave no margin. The branch proof
-now keeps eight table entries live instead of two. Alone it took 176 s (four
-entries) and 225 s (eight entries), and ``branch_cover`` 197 s and 249 s, so
-eight entries cost about as much as two did under a similar load. ``queues``
-stays at 13 steps, because the fourteenth step was too slow for the time-out,
-and ``boxcar`` at 30 steps, after a run at 34 steps took 373 s while other
-proofs shared the machine. The planted faults of both proofs were found at
-steps 27 and 12, inside these depths.
+The record proofs of the result stream are bounded at 14 steps instead of 12
+and ``tone_results`` at 16 instead of 14. Tried alone, the single result
+stream proof at 18 steps and ``tone_results`` at 20 did not finish within the
+420 s time-out. ``tone_results`` reached step 16 after 202 s of that run, so a
+deeper bound would leave no margin. The branch proof now keeps eight table
+entries live instead of two. Alone it took 176 s (four entries) and 225 s
+(eight entries), and ``branch_cover`` 197 s and 249 s, so eight entries cost
+about as much as two did under a similar load. ``queues`` stays at 13 steps,
+because the fourteenth step was too slow for the time-out, and ``boxcar`` at
+30 steps, after a run at 34 steps took 373 s while other proofs shared the
+machine. The planted faults of both proofs were found at steps 27 and 12,
+inside these depths.
 
 Because a bounded proof says nothing beyond its depth, the cover proofs show
 that the interesting cases happen inside it. For ``boxcar`` and ``queues`` a
 cover run did not finish in time, so each was run on a copy of its unit with a
 planted fault (never in the product), and the fault was found. The other
-proofs found their planted faults as well (``regs_axi``, ``result_stream``,
-``timebase_drain`` and ``tone_results``).
+proofs found their planted faults as well (``regs_axi`` and ``tone_results``).
+The split proofs were run on copies of the design with these deliberate
+faults, never in the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Result
+   * - The transfer slot of ``etq_result_stream`` reloads during a stall
+     - ``result_stream_handshake`` fails ``a_payload_stable`` at step 5
+   * - Every record leaves with its sequence number plus one
+     - ``result_stream_tone0`` and ``result_stream_tone1`` fail ``a_payload``
+       at step 4
+   * - The timebase drains for 63 cycles instead of 64
+     - ``timebase_state`` fails ``a_drain`` and others at step 68
+   * - The timebase keeps its word count at the end of a drain into idle
+     - ``timebase_word`` fails ``a_idle_word`` at step 69, and
+       ``timebase_state`` passes
 
 Checkers in simulation
 ----------------------
