@@ -161,8 +161,11 @@ Abstractions
    * - Readout results are free, one per tone, with the close word tied to
        the arrival cycle. One tone only, and one symbolic branch table with
        entries from 8 on disabled and no commits. Wait commands are free
-       within their contract
-     - ``branch``
+       within their contract. For ``branch`` the harness builds the table
+       hold, the disabled entries and the result timing into its inputs, and
+       for ``branch_cover`` (``BUILT_IN_INPUTS=0``) it assumes them, because
+       ABC is faster on the first form and yices on the second
+     - ``branch``, ``branch_cover``
      - Word compare, arms, result vector, table match, range pick, start
        resolve and the hold line
    * - Products from the mixer are free, and the start bus is free within
@@ -313,7 +316,9 @@ close and tag checks and ``tone_results`` into record and fixed-path checks,
 in each of which one part cost about as much as the whole proof. Building the
 table hold and the result timing of ``etq_fv_branch.sv`` into its inputs cut
 ``branch`` from 245 to 170 CPU seconds, but ``branch_cover`` then took about
-twice as long to reach the same step, so the harness was left as it was.
+twice as long to reach the same step, so the harness now offers both forms.
+With it, after the run above, ``branch`` took 219 s (163 CPU seconds) and
+``branch_cover`` 313 s (289), each run alone beside one other job.
 
 In a CI run with nothing else on the machine, ``queues`` took 236 s and
 ``branch`` 212 s, against the 420 s time-out. In an earlier CI run that shared
@@ -347,8 +352,8 @@ that the interesting cases happen inside it. For ``boxcar`` and ``queues`` a
 cover run did not finish in time, so each was run on a copy of its unit with a
 planted fault (never in the product), and the fault was found. The other
 proofs found their planted faults as well (``regs_axi`` and ``tone_results``).
-The split proofs were run on copies of the design with these deliberate
-faults, never in the product:
+The split proofs and the two branch proofs were run on copies of the design
+with these deliberate faults, never in the product:
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +370,10 @@ faults, never in the product:
    * - The timebase keeps its word count at the end of a drain into idle
      - ``timebase_word`` fails ``a_idle_word`` at step 69, and
        ``timebase_state`` passes
+   * - ``etq_branch`` never reports a collision
+     - ``branch`` fails ``a_collision`` at step 38
+   * - ``etq_branch`` never takes an arm
+     - ``branch_cover`` leaves ``c_taken`` of both arms unreached
 
 Checkers in simulation
 ----------------------
