@@ -217,7 +217,7 @@ Abstractions
 Results
 -------
 
-.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a machine shared with other work at a load average of about 30 on 8 cores)
+.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a machine shared with other work at a load average of about 20 on 8 cores)
    :header-rows: 1
 
    * - Proof
@@ -226,70 +226,71 @@ Results
      - CPU seconds
    * - ``regs_axi``
      - PASS
-     - 3
+     - 2
      - 1
    * - ``result_stream_handshake``
      - PASS
-     - 17
-     - 11
+     - 13
+     - 10
    * - ``result_stream_tone0``
      - PASS
-     - 60
-     - 43
+     - 38
+     - 35
    * - ``result_stream_tone1``
      - PASS
-     - 49
-     - 34
+     - 29
+     - 27
    * - ``result_stream_cover``
      - PASS
-     - 9
+     - 8
      - 6
    * - ``timebase_state``
      - PASS
-     - 10
-     - 7
+     - 5
+     - 4
    * - ``timebase_word``
      - PASS
-     - 12
+     - 9
      - 8
    * - ``timebase_cover``
      - PASS
-     - 12
+     - 8
      - 7
    * - ``branch``
      - PASS
-     - 393
-     - 265
+     - 168
+     - 159
    * - ``branch_cover``
      - PASS
-     - 377
-     - 275
+     - 290
+     - 277
    * - ``queues``
      - PASS
-     - 174
-     - 120
+     - 128
+     - 121
    * - ``boxcar``
      - PASS
-     - 287
-     - 191
+     - 183
+     - 174
    * - ``tone_results``
      - PASS
-     - 171
-     - 132
+     - 122
+     - 119
    * - ``tone_results_cover``
      - PASS
-     - 19
-     - 13
+     - 20
+     - 18
 
-The run took 14 minutes 30 seconds of wall time and 1,127 CPU seconds in all,
+The run took 9 minutes 4 seconds of wall time and 979 CPU seconds in all,
 against 1,569 CPU seconds for the proofs as they were before the split, each
 run alone beside one other job. CPU seconds are the process time that
 SymbiYosys reports for each proof. On a loaded machine a proof gets only part
-of a core, so its wall time was up to three times its CPU time. The five
-proofs of more than 100 CPU seconds (``branch``, ``branch_cover``, ``queues``,
-``boxcar`` and ``tone_results``) took between 171 s and 393 s, and every other
-proof took 60 s or less. CI runs one proof per core, so its wall time cannot
-be less than the longest proof.
+of a core, and in earlier runs at a load average of about 30 the wall time of
+a proof was up to three times its CPU time. The five proofs of more than 100
+CPU seconds (``branch``, ``branch_cover``, ``queues``, ``boxcar`` and
+``tone_results``) took between 122 s and 290 s, and every other proof took
+38 s or less. CI runs one proof per core, so its wall time cannot be less than
+the longest proof.
 
 Before the split, in a run on the same machine one proof at a time beside one
 other job, ``result_stream`` took 299 s (240 CPU seconds), ``timebase_drain``
@@ -317,8 +318,8 @@ in each of which one part cost about as much as the whole proof. Building the
 table hold and the result timing of ``etq_fv_branch.sv`` into its inputs cut
 ``branch`` from 245 to 170 CPU seconds, but ``branch_cover`` then took about
 twice as long to reach the same step, so the harness now offers both forms.
-With it, after the run above, ``branch`` took 219 s (163 CPU seconds) and
-``branch_cover`` 313 s (289), each run alone beside one other job.
+Before, ``branch`` took 356 s (246 CPU seconds) and ``branch_cover`` 272 s
+(221), each run alone beside one other job.
 
 In a CI run with nothing else on the machine, ``queues`` took 236 s and
 ``branch`` 212 s, against the 420 s time-out. In an earlier CI run that shared
