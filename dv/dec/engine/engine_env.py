@@ -3,7 +3,9 @@
 import random
 from dataclasses import dataclass
 
+from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 from pyuvm import (
     ConfigDB,
     uvm_agent,
@@ -39,6 +41,11 @@ NO_LIMIT = (0, 0xFFFF)
 class BenchClock(EdgeClock):
     def __init__(self, dut):
         super().__init__(dut, CLOCK_NS)
+
+    def start(self):
+        # Toggle the clock in the simulator interface, not in a Python task
+        self.start_ps = round(get_sim_time(unit="ps"))
+        Clock(self.dut.i_clk, self.period_ns, unit="ns", impl="gpi").start(start_high=False)
 
 
 # Items

@@ -251,12 +251,12 @@ async def run_session(seq, dec, plan, index):
 
     # Wait for the last records, then for the end record
     await seq.until_word(plan.end_word)
-    item = None
-    for _ in range(END_WAIT // 16):
-        item = dec.record_board.ends.get(number)
-        if item is not None:
-            break
-        await dec.cycles(16)
+    ends = dec.record_board.ends
+    item = ends.get(number)
+    if item is None:
+        item = await dec.clock.poll(16, lambda: ends.get(number), limit=END_WAIT // 16 - 1)
+        if item is None:
+            await dec.cycles(16)
     dec.predictor.flush(before=dec.cycle)
     dec.model.advance(dec.cycle - 1)
     expected = dec.model.end_record(number)

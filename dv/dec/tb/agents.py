@@ -3,7 +3,8 @@
 import heapq
 import logging
 
-from cocotb.triggers import ClockCycles, Event, First, RisingEdge, ValueChange
+import cocotb
+from cocotb.triggers import Event, First, RisingEdge, ValueChange
 from cocotbext.axi import AxiStreamSink, AxiStreamSource
 from pyuvm import uvm_agent, uvm_analysis_port, uvm_component, uvm_driver, uvm_monitor, uvm_transaction
 
@@ -15,8 +16,16 @@ MAX_SOURCES = 7
 RECORD_MASK = (1 << RECORD_BITS) - 1
 
 
+ONE_BITS = str.maketrans("HLXZUW-xzuw", "10000000000")
+
+
 def source_port(dut, source, name):
     return getattr(dut, f"s{source}_{name}")
+
+
+def ones(handle):
+    """Bits of a vector that read 1, with X and Z as 0."""
+    return int(str(handle.value).translate(ONE_BITS), 2)
 
 
 class SourceRecord(uvm_transaction):
@@ -87,6 +96,12 @@ class SourceDriver(uvm_driver):
     source can. The sources are not reset with the decoder: like the sequencer's
     stream, they hold what they offer while tready is low."""
 
+    IDLE_POLL = 8
+
+    def build_phase(self):
+        self.generation = 0
+        self.target = None
+
     def bind(self, dut, clock, n_src, n_slots):
         self.dut = dut
         self.clock = clock
@@ -116,6 +131,10 @@ class SourceDriver(uvm_driver):
             self.sequence += 1
         self.wake.set()
 
+        # Replace a sender that sleeps past the new first transfer
+        if self.target is not None and self.pending and self.pending[0][0] - 1 < self.target:
+            self.start_sender()
+
     @staticmethod
     def transfer(slots):
         """tdata and tkeep of a transfer: all keep bits of a filled slot set."""
@@ -126,18 +145,29 @@ class SourceDriver(uvm_driver):
         return data, keep
 
     async def run_phase(self):
-        while True:
+        self.start_sender()
+
+    def start_sender(self):
+        """Start a sender task. One that `play` replaced ends when it wakes."""
+        self.generation += 1
+        cocotb.start_soon(self.send(self.generation))
+
+    async def send(self, generation):
+        clock = self.clock
+        while generation == self.generation:
             if not self.pending:
+                self.target = None
                 self.wake.clear()
                 await self.wake.wait()
                 continue
             # The source drives a frame after the edge that follows the send
             due = self.pending[0][0] - 1
-            now = self.clock.edge()
+            now = clock.edge()
             if due > now:
-                self.wake.clear()
-                await First(ClockCycles(self.dut.i_clk, due - now), self.wake.wait())
+                self.target = due
+                await clock.to_edge(due)
                 continue
+            self.target = None
             while self.pending and self.pending[0][0] - 1 <= now:
                 _, _, source, slots = heapq.heappop(self.pending)
                 self.sources[source].send_transfer(*self.transfer(slots))
@@ -148,8 +178,8 @@ class SourceDriver(uvm_driver):
         return not self.pending and all(source.idle() for source in self.sources)
 
     async def wait_idle(self):
-        while not self.idle():
-            await ClockCycles(self.dut.i_clk, 8)
+        if not self.idle():
+            await self.clock.poll(self.IDLE_POLL, self.idle)
 
 
 class SourceMonitor(uvm_monitor):
@@ -180,17 +210,22 @@ class SourceMonitor(uvm_monitor):
         self.ready = [source_port(dut, s, "tready") for s in range(n_src)]
         self.data = [source_port(dut, s, "tdata") for s in range(n_src)]
         self.keep = [source_port(dut, s, "tkeep") for s in range(n_src)]
+        self.offers = dut.src_tvalid
 
     async def run_phase(self):
         clock = self.dut.i_clk
+
+        # Follow the harness' gathered tvalid of the used sources, one signal for all
+        offers = self.offers
         while True:
-            if not any(value_of(valid) for valid in self.valid):
-                await First(*[ValueChange(valid) for valid in self.valid])
+            if not ones(offers):
+                await ValueChange(offers)
                 continue
             await RisingEdge(clock)
             cycle = self.clock.edge()
+            offered = ones(offers)
             for source in range(self.n_src):
-                if value_of(self.valid[source]) != 1:
+                if not offered >> source & 1:
                     continue
                 ready = value_of(self.ready[source])
                 if ready != 1:

@@ -5,11 +5,11 @@ import warnings
 
 import cocotb
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, RisingEdge
 from pyuvm import uvm_env, uvm_sequence, uvm_test
 
-from bench_clock import EdgeClock
 from dec.tb.agents import RecordAgent, ResetMonitor, SourceAgent
+from dec.tb.clock import BenchClock
 from dec.tb.predictor import ModelPredictor
 from dec.tb.regs import STATUS_ACTIVE, STATUS_BUSY, name_of, quiet_registers, setting_registers
 from dec.tb.scoreboard import RecordBoard, Verdict, check_reads
@@ -44,7 +44,7 @@ class DecEnv(uvm_env):
         self.reset_monitor = ResetMonitor("reset_monitor", self)
         self.predictor = ModelPredictor("predictor", self)
         self.record_board = RecordBoard("record_board", self)
-        self.clock = EdgeClock(self.dut, CLOCK_NS)
+        self.clock = BenchClock(self.dut, CLOCK_NS)
         self.geom = Geometry(self.build.d)
         self.protocol_errors = []
         self.register_verdict = Verdict("registers")
@@ -85,16 +85,22 @@ class DecEnv(uvm_env):
         return self.clock.edge()
 
     async def cycles(self, count):
-        await ClockCycles(self.dut.i_clk, count)
+        await self.clock.cycles(count)
 
     async def to_edge(self, cycle):
         """Wait for rising edge `cycle`."""
-        while self.clock.edge() < cycle:
-            await RisingEdge(self.dut.i_clk)
+        await self.clock.to_edge(cycle)
 
     async def run(self, body, max_cycles):
         """Run a test body under the cycle watchdog."""
-        return await with_watchdog(self.dut.i_clk, body, max_cycles)
+        task = cocotb.start_soon(body)
+        expiry = cocotb.start_soon(self.clock.to_edge(self.clock.passed() + max_cycles))
+        await First(task.complete, expiry.complete)
+        if not task.done():
+            task.cancel()
+            raise WatchdogExpired(f"cycle watchdog: test did not finish within {max_cycles} cycles")
+        expiry.cancel()
+        return task.result()
 
     # Reset
     async def start(self):
@@ -196,34 +202,40 @@ class DecEnv(uvm_env):
         """Wait for the end record of `session`. With a tready pattern that may drop
         records, stop waiting once STATUS shows the block out of the session, since
         the end record may be dropped or still staged. Returns the record or None."""
-        while True:
-            item = self.record_board.ends.get(session)
-            if item is not None:
-                return item
-            if self.allow_drops:
-                (status, _), = await self.read_many([rm.REG_STATUS])
-                if not status & STATUS_ACTIVE:
-                    return self.record_board.ends.get(session)
-                await self.cycles(16 * poll)
-            else:
-                await self.cycles(poll)
+        ends = self.record_board.ends
+        item = ends.get(session)
+        while item is None:
+            if not self.allow_drops:
+                return await self.clock.poll(poll, lambda: ends.get(session))
+            (status, _), = await self.read_many([rm.REG_STATUS])
+            if not status & STATUS_ACTIVE:
+                return ends.get(session)
+            item = await self.clock.poll(16 * poll, lambda: ends.get(session), limit=1)
+        return item
 
     async def wait_quiet(self, poll=32):
         """Wait until no transfer has been taken for QUIET_CYCLES cycles, no decode
         runs and no record waits on the output."""
         monitor = self.sources.monitor
+        driver = self.sources.driver
+
+        def state():
+            return driver.idle(), monitor.last_transfer or 0
+
+        idle, last = state()
         while True:
-            await self.sources.driver.wait_idle()
-            last = monitor.last_transfer or 0
+            if not idle:
+                idle, last = await self.clock.poll(driver.IDLE_POLL, state, accept=lambda s: s[0])
             if self.cycle < last + QUIET_CYCLES:
-                await self.cycles(last + QUIET_CYCLES - self.cycle)
+                idle, last = await self.clock.sample_at(last + QUIET_CYCLES, state)
                 continue
             (status, _), = await self.read_many([rm.REG_STATUS])
             if status & STATUS_BUSY or value_of(self.dut.o_rec_tvalid) == 1:
-                await self.cycles(poll)
+                idle, last = await self.clock.sample_at(self.clock.passed() + poll, state)
                 continue
             if (monitor.last_transfer or 0) == last:
                 return
+            idle, last = state()
 
     async def check_registers(self, label=""):
         """Wait until quiet, read every register that is exact then, and compare

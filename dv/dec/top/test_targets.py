@@ -19,10 +19,13 @@ LATENCY_SHARE = 0.99
 
 async def report_progress(env, every=50_000):
     """Log the records taken and decodes seen while a long session runs."""
-    while True:
-        await env.cycles(every)
+    def counts():
         commits = sum(1 for item in env.record_board.records if item.value & 0x3 == rm.KIND_COMMIT)
-        env.log.info(f"cycle {env.cycle}: {env.sources.monitor.records} records taken, {commits} commit records")
+        return env.sources.monitor.records, commits
+
+    while True:
+        taken, commits = await env.clock.sample_at(env.clock.passed() + every, counts)
+        env.log.info(f"cycle {env.cycle}: {taken} records taken, {commits} commit records")
 
 
 class ThroughputSequence(DecSequence):
