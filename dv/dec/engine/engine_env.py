@@ -3,9 +3,7 @@
 import random
 from dataclasses import dataclass
 
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
 from pyuvm import (
     ConfigDB,
     uvm_agent,
@@ -20,7 +18,8 @@ from pyuvm import (
     uvm_subscriber,
 )
 
-from bench_clock import ClockedTest, EdgeClock
+from bench_clock import ClockedTest
+from dec.tb.clock import BenchClock as DecoderClock
 from dec_model import EngineModel, Geometry, decode_window
 from engine_bench import (
     QUIET_CYCLES,
@@ -38,14 +37,9 @@ MIN_DECODE_CYCLES = 8
 NO_LIMIT = (0, 0xFFFF)
 
 
-class BenchClock(EdgeClock):
+class BenchClock(DecoderClock):
     def __init__(self, dut):
         super().__init__(dut, CLOCK_NS)
-
-    def start(self):
-        # Toggle the clock in the simulator interface, not in a Python task
-        self.start_ps = round(get_sim_time(unit="ps"))
-        Clock(self.dut.i_clk, self.period_ns, unit="ns", impl="gpi").start(start_high=False)
 
 
 # Items

@@ -165,7 +165,7 @@ class SourceDriver(uvm_driver):
             now = clock.edge()
             if due > now:
                 self.target = due
-                await clock.to_edge(due)
+                await clock.past(due)
                 continue
             self.target = None
             while self.pending and self.pending[0][0] - 1 <= now:

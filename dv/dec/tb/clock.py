@@ -2,7 +2,7 @@
 
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
-from cocotb.utils import get_sim_time
+from cocotb.utils import get_sim_time, get_time_from_sim_steps
 
 from bench_clock import EdgeClock
 
@@ -22,13 +22,22 @@ class BenchClock(EdgeClock):
         self.signal = dut.i_clk
         self.rising = RisingEdge(dut.i_clk)
         self.half_ps = self.period_ps // 2
+        step_ps = get_time_from_sim_steps(1, "ps")
+        if step_ps < 1 or step_ps != int(step_ps):
+            raise ValueError(f"simulator step of {step_ps} ps, the bench clock needs whole picoseconds")
+        self.step_ps = int(step_ps)
 
     def start(self):
-        self.start_ps = round(get_sim_time(unit="ps"))
+        self.start_ps = self.now()
         Clock(self.signal, self.period_ns, unit="ns", impl="gpi").start(start_high=False)
 
     def now(self):
-        return round(get_sim_time(unit="ps"))
+        # Simulator steps scaled to picoseconds, cheaper than a conversion of units
+        return get_sim_time() * self.step_ps
+
+    def edge(self):
+        elapsed = self.now() - self.start_ps - self.half_ps
+        return 0 if elapsed < 0 else elapsed // self.period_ps + 1
 
     def passed(self):
         """Rising edges that have happened. Right at an edge's time, before the
@@ -49,6 +58,13 @@ class BenchClock(EdgeClock):
         timer = self.timer_before(edge)
         if timer is not None:
             await timer
+
+    async def past(self, edge):
+        """Sleep until one time step past rising edge `edge`, if that is still
+        ahead. A task that only hands work to others needs no edge trigger."""
+        delay = self.start_ps + self.half_ps + (edge - 1) * self.period_ps + 1 - self.now()
+        if delay > 0:
+            await Timer(delay, unit="ps")
 
     async def to_edge(self, edge):
         """Wait for rising edge `edge`, at once if it has passed."""
