@@ -62,7 +62,7 @@ class BenchClock(EdgeClock):
     async def past(self, edge):
         """Sleep until one time step past rising edge `edge`, if that is still
         ahead. A task that only hands work to others needs no edge trigger."""
-        delay = self.start_ps + self.half_ps + (edge - 1) * self.period_ps + 1 - self.now()
+        delay = self.start_ps + self.half_ps + (edge - 1) * self.period_ps + self.step_ps - self.now()
         if delay > 0:
             await Timer(delay, unit="ps")
 
