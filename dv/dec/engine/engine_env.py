@@ -18,7 +18,8 @@ from pyuvm import (
     uvm_subscriber,
 )
 
-from bench_clock import ClockedTest, EdgeClock
+from bench_clock import ClockedTest
+from dec.tb.clock import BenchClock as DecoderClock
 from dec_model import EngineModel, Geometry, decode_window
 from engine_bench import (
     QUIET_CYCLES,
@@ -36,7 +37,7 @@ MIN_DECODE_CYCLES = 8
 NO_LIMIT = (0, 0xFFFF)
 
 
-class BenchClock(EdgeClock):
+class BenchClock(DecoderClock):
     def __init__(self, dut):
         super().__init__(dut, CLOCK_NS)
 
