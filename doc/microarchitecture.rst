@@ -334,7 +334,14 @@ all-ancillas-in AND of ``R0`` is formed from registered arrival bits for both
 possible ``R0`` values, because a registered AND would let ``R0`` lag the
 completing record by two cycles and misjudge a resend. Each timer's compare is
 registered as an expired flag. Records that the intake took in a session are
-processed even after STOP. The data row (``etq_dec_data``) has its own timer
+processed even after STOP. BACKLOG instead freezes the assembly in the cycle
+that finds a FIFO full and keeps it frozen until START. No round completes, no
+row is pushed and no timeout fills from that cycle on, and the events of later
+records are masked before the counts. The full check gates the completion
+directly, because a round a cycle would otherwise complete several more rounds
+before the stop reaches the intake. It is formed from registered FIFO levels
+and the registered completed round, so it arrives ahead of the all-in AND. The
+data row (``etq_dec_data``) has its own timer
 and a registered all-bits-in AND. Event bits are summed by ``etq_dec_count``
 in a two-stage grouped tree.
 

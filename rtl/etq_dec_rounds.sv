@@ -156,6 +156,8 @@ module etq_dec_rounds
   logic   [        N_TYPES-1:0][          ROW_W-1:0] pop_row;
   logic                                              blocked;
   logic                                              backlog_r;
+  logic                                              halt;
+  logic                                              halted_r;
   logic                                              round_fill_r;
 
   // Data buffer and events
@@ -193,7 +195,7 @@ module etq_dec_rounds
     else opening_r <= {opening_r[0], i_session_start};
   end
 
-  assign fresh = !i_session_start && opening_r == '0;
+  assign fresh = !i_session_start && opening_r == '0 && !halted_r;
 
   // Classify each ancilla record for R0 as it is and for R0 one higher. The oldest round
   // advances at most once a cycle, so the next stage picks the right one by the advance.
@@ -267,8 +269,8 @@ module etq_dec_rounds
     assign all_in[h] = &in_r0;
   end
 
-  assign expire = i_running && timeout_on_r && expired_r[0];
-  assign advance = (advanced_r ? all_in[1] : all_in[0]) || expire;
+  assign expire = i_running && timeout_on_r && expired_r[0] && !halt;
+  assign advance = ((advanced_r ? all_in[1] : all_in[0]) || expire) && !halt;
   assign fill = {N_ANC{expire}} & ~have_upd[0];
   assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
   assign rounds_over = advance && bounded_r && remaining_r == ROUND_W'(1);
@@ -353,7 +355,7 @@ module etq_dec_rounds
   end
 
   assign final_due = i_running && bounded_r && remaining_r == '0 && o_data_valid &&
-      !final_sent_r && !comp_valid_r;
+      !final_sent_r && !comp_valid_r && !halted_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_session_start) final_sent_r <= 1'b0;
@@ -375,6 +377,16 @@ module etq_dec_rounds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) backlog_r <= 1'b0;
     else backlog_r <= blocked;
+  end
+
+  // Freeze the rounds at BACKLOG until the next START. The session ends with the round
+  // that found the FIFO full, so no later round may complete, push rows or count events
+  // while the stop reaches the intake.
+  assign halt = blocked || halted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_session_start) halted_r <= 1'b0;
+    else if (blocked) halted_r <= 1'b1;
   end
 
   // Detector-row FIFOs
@@ -451,18 +463,18 @@ module etq_dec_rounds
     end
   end
 
-  assign o_timeout = round_fill_r || data_timeout;
+  assign o_timeout = (round_fill_r || data_timeout) && !halted_r;
 
   // Count the events of each cycle
   for (genvar e = 0; e < N_EVENTS; e++) begin : g_events
     if (e < N_ANC) begin : g_ancilla
-      assign stale_events[e] = stale_r[e];
-      assign duplicate_events[e] = duplicate_r[e];
-      assign missing_events[e] = missing_r[e];
+      assign stale_events[e] = stale_r[e] && !halted_r;
+      assign duplicate_events[e] = duplicate_r[e] && !halted_r;
+      assign missing_events[e] = halted_r ? '0 : missing_r[e];
     end else begin : g_data
-      assign stale_events[e] = data_stale[e-N_ANC];
-      assign duplicate_events[e] = data_duplicate[e-N_ANC];
-      assign missing_events[e] = MISSING_W'(data_missing[e-N_ANC]);
+      assign stale_events[e] = data_stale[e-N_ANC] && !halted_r;
+      assign duplicate_events[e] = data_duplicate[e-N_ANC] && !halted_r;
+      assign missing_events[e] = MISSING_W'(data_missing[e-N_ANC] && !halted_r);
     end
   end
 
@@ -484,7 +496,7 @@ module etq_dec_rounds
   ) u_count_early (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_values(early_r),
+      .i_values(early_r & ~{N_ANC{halted_r}}),
       .o_sum   (o_count_early)
   );
 
@@ -524,6 +536,10 @@ module etq_dec_rounds
   a_no_round_past_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       advance |-> !bounded_r || remaining_r != '0);
+
+  // The round that finds a FIFO full is the last to complete before the next START
+  a_last_round_at_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt |-> !advance && push == '0);
 
   // A bit, once in, stays until its round moves on
   for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_check_slot
