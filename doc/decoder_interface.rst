@@ -187,7 +187,9 @@ A session ends in one of three ways:
 * By BACKLOG, when a completing round finds a detector-row FIFO full. The
   session stops as for STOP, the rows of that round are discarded, and the end
   record carries BACKLOG instead of STOPPED. That round still counts as
-  completed in ROUNDS.
+  completed in ROUNDS, and it is the session's last completed round. Records
+  transferred after the record that completed it are ignored and nothing is
+  counted for them, and no timeout is raised after it.
 
 When a session ends, its end record is formed and the decoder becomes idle.
 STOP while idle has no effect. While a session runs or stops, writes to
