@@ -421,9 +421,9 @@ module etq_dec_engine
     row_clear_r == {WR{phase == PHASE_IDLE}} && row_flood_r == {WR{phase == PHASE_FLOOD}} &&
       row_parity_r == {WR{phase == PHASE_PARITY}} && row_grow_r == {WR{phase == PHASE_GROW}});
 
-  // Rows are offered until taken
+  // Rows are offered until taken, except at START, which clears the FIFO and the window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-    i_rst_n && i_row_valid && !o_row_ready |=> i_row_valid && $stable(
+    i_rst_n && i_row_valid && !o_row_ready && !i_session_start |=> i_row_valid && $stable(
       i_row_defects
   ) && $stable(
       i_row_last
