@@ -38,25 +38,7 @@ Not built yet
 Failing tests
 -------------
 
-These tests fail and are listed in ``dv/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Reason
-   * - ``dec_closure_backlog_round_small`` and ``_large``
-     - With rounds arriving one a cycle, the round whose completion ends the
-       session with BACKLOG moves with the rounds that follow it. The
-       shortest burst that ends in BACKLOG is 13 rounds (small) and 29
-       (large), but a session that sends every round ends only after 19 and
-       35. Rounds keep completing while a detector-row FIFO is full, and the
-       ports do not show whether their rows overwrite rows not yet decoded.
-   * - ``dec_closure_start_after_backlog_small`` and ``_large``
-     - START after a session that ended by BACKLOG trips the X engine's
-       assertion that an offered row stays offered until taken, in the cycle
-       after the START, so the next session cannot be checked.
+No test fails.
 
 Weaknesses
 ----------
@@ -229,6 +211,12 @@ Weaknesses
        only, so the large build's source ``N_SRC`` and its 16 slots are not
        tried. Records in the two cycles after a CTRL write may or may not be
        taken, and no test sends any there.
+   * - STOP and BACKLOG in one session
+     - If a round that completes from records sent just before a STOP finds a
+       detector-row FIFO full, the end record carries both STOPPED and
+       BACKLOG. The specification does not say which wins, the model gives
+       BACKLOG alone, and no test sends that case. This was found by reading
+       the design.
    * - Engine geometry tie-breaks
      - The model's own checks prove that every committed correction clears its
        window's defects and compare its failure rate with matching. That the
