@@ -551,7 +551,7 @@ fields below, so their other bits read zero.
      - RO
      - build
      - ``[7:0]`` D, ``[15:8]`` N_SRC, ``[23:16]`` N_SLOTS, ``[27:24]`` minor
-       and ``[31:28]`` major version, 0x10
+       and ``[31:28]`` major version, 0x11 for release 1.1
    * - 0x00008
      - CTRL
      - WO

@@ -572,8 +572,8 @@ Global registers
      - RO
      - build
      - ``[7:0]`` N_LINES, ``[15:8]`` TONES_PER_LINE, ``[23:16]`` N_DRIVE,
-       ``[27:24]`` minor and ``[31:28]`` major version, 0x10 for
-       release 1.0
+       ``[27:24]`` minor and ``[31:28]`` major version, 0x11 for
+       release 1.1
    * - 0x00008
      - CTRL
      - WO

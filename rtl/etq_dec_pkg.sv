@@ -143,7 +143,7 @@ package etq_dec_pkg;
 
   // Register map
   localparam logic [31:0] DEC_BLOCK_ID = 32'h4554_5144;
-  localparam logic [7:0] DEC_BLOCK_VERSION = 8'h10;
+  localparam logic [7:0] DEC_BLOCK_VERSION = 8'h11;
   localparam etq_addr_t DREG_ID = 20'h0_0000;
   localparam etq_addr_t DREG_BUILD = 20'h0_0004;
   localparam etq_addr_t DREG_CTRL = 20'h0_0008;

@@ -93,7 +93,7 @@ package etq_pkg;
   localparam int AXI_RESP_W = 2;
   typedef logic [AXI_ADDR_W-1:0] etq_addr_t;
   localparam logic [31:0] BLOCK_ID = 32'h4554_5143;
-  localparam logic [7:0] BLOCK_VERSION = 8'h10;
+  localparam logic [7:0] BLOCK_VERSION = 8'h11;
 
   localparam etq_addr_t REG_ID = 20'h0_0000;
   localparam etq_addr_t REG_BUILD = 20'h0_0004;

@@ -5,7 +5,7 @@
 
 /* Block identity */
 #define ETQ_DEC_BLOCK_ID      0x45545144u
-#define ETQ_DEC_BLOCK_VERSION 0x10u
+#define ETQ_DEC_BLOCK_VERSION 0x11u
 
 /* Limits of every build */
 #define ETQ_DEC_MAX_DATA      64u

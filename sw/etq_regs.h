@@ -5,7 +5,7 @@
 
 /* Block identity */
 #define ETQ_BLOCK_ID      0x45545143u
-#define ETQ_BLOCK_VERSION 0x10u
+#define ETQ_BLOCK_VERSION 0x11u
 
 /* Build limits */
 #define ETQ_SAMPLES_PER_WORD  8u

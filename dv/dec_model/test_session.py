@@ -331,7 +331,7 @@ def test_stale_early_duplicate():
 def test_registers_and_reset():
     model = DecoderModel(LARGE)
     assert model.read(0, rm.REG_ID) == (0x45545144, "OKAY")
-    assert model.read(0, rm.REG_BUILD) == (0x10100707, "OKAY")
+    assert model.read(0, rm.REG_BUILD) == (0x11100707, "OKAY")
     assert model.read(0, 0x002) == (0, "SLVERR")
     assert model.read(0, 0x030) == (0, "SLVERR")
     assert model.read(0, 0x05C) == (0, "SLVERR")
