@@ -38,6 +38,40 @@ stale() {
   return 1
 }
 
+# Optimize the evaluation code lightly and leave the large symbol tables unoptimized,
+# because their compile dominates the build and they run once
+build=(make -C "$model/obj" -j "$jobs" -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+
+# Compile Verilator's own runtime once for every model that compiles it the same way,
+# keyed by the compile commands and the tool versions, and copy it into the others
+share_runtime() {
+  local objects key cache
+  objects=$(sed -n '/^VM_GLOBAL_\(FAST\|SLOW\) +=/,/^$/p' "$model/obj/Vtop_classes.mk" |
+    sed -e '/+=/d' -e 's/[ \\]//g' -e '/^$/d' -e 's/$/.o/')
+  [ -n "$objects" ] || return 0
+  key=$( { verilator --version; c++ --version | head -n 1
+    "${build[@]}" -n --no-print-directory $objects; } | sha1sum | cut -c1-12)
+  cache=$(dirname "$model")/runtime/$key
+  mkdir -p "$cache"
+  (
+    flock 8
+    if [ -f "$cache/complete" ]; then
+      echo "sim_verilator: reusing the Verilator runtime in $cache"
+      for object in $objects; do
+        cp "$cache/$object" "$cache/${object%.o}.d" "$model/obj/"
+      done
+    else
+      echo "sim_verilator: compiling the Verilator runtime into $cache"
+      "${build[@]}" $objects > "$model/runtime.log" 2>&1 || {
+        tail -n 40 "$model/runtime.log" >&2; exit 3; }
+      for object in $objects; do
+        cp "$model/obj/$object" "$model/obj/${object%.o}.d" "$cache/"
+      done
+      touch "$cache/complete"
+    fi
+  ) 8> "$cache.lock"
+}
+
 (
   flock 9
   if stale; then
@@ -46,10 +80,8 @@ stale() {
     start=$SECONDS
     verilator -Mdir "$model/obj" "${args[@]}" > "$model/verilate.log" 2>&1 || {
       cat "$model/verilate.log" >&2; exit 3; }
-    # Optimize the evaluation code lightly and leave the large symbol tables unoptimized,
-    # because their compile dominates the build and they run once
-    make -C "$model/obj" -j "$jobs" -f Vtop.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 \
-      > "$model/make.log" 2>&1 || {
+    share_runtime
+    "${build[@]}" > "$model/make.log" 2>&1 || {
       tail -n 40 "$model/make.log" >&2; exit 3; }
     echo "$signature" > "$model/signature"
     echo "sim_verilator: compiled $top in $((SECONDS - start)) s"
