@@ -442,11 +442,14 @@ def judge(tree, row, test):
         (copy / row["File"]).write_text("".join(lines))
         line = index + 1
 
-    # Run the test alone, and kill the whole run at the wall-clock limit
+    # Run the test alone, and kill the whole run at the wall-clock limit. A mutant's run stops
+    # after its first failed test case, because one failure kills it, while a baseline runs
+    # every case.
     build, start = copy / "build" / "run" / test, time.time()
+    env = dict(os.environ, COCOTB_MAX_FAILURES="1") if row else dict(os.environ)
     with open(copy / "run.log", "w") as log:
         proc = subprocess.Popen([sys.executable, "dv/run_tests.py", "--filter", f"^{re.escape(test)}$", "--jobs", "1",
-                                 "--build", str(build.parent)], cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                 "--build", str(build.parent)], cwd=copy, env=env, stdout=log, stderr=subprocess.STDOUT,
                                 start_new_session=True)
         try:
             code = proc.wait(timeout=TIMEOUT)
@@ -465,7 +468,9 @@ def judge(tree, row, test):
               case.find("skipped") is not None) for case in ET.parse(build / "results.xml").getroot().iter("testcase")]
     if not cases or any(skipped for _, _, skipped in cases):
         return "invalid", "a test case was skipped" if cases else "no test cases ran", seconds, line
-    failed = [(name, failure) for name, failure, _ in cases if failure is not None]
+    # Leave out the cases that cocotb marked failed without running them, once the first failed
+    failed = [(name, failure) for name, failure, _ in cases if failure is not None
+              and failure.get("type") != "RegressionTerminated"]
     if failed:
         kind = "cycle watchdog" if any("cycle watchdog" in f.get("message", "") for _, f in failed) else "test failed"
         names = ", ".join(name for name, _ in failed[:3]) + (f" and {len(failed) - 3} more" if len(failed) > 3 else "")
