@@ -136,18 +136,20 @@ uncovered lines and branches are written to
 ``build/coverage/report/uncovered.txt`` and the count of every cover point to
 ``build/coverage/report/covers.txt``.
 
-CI runs ``make coverage`` after ``make mutants`` with about ten minutes for
-this step on eight cores. ``dv/coverage/runs.txt`` lists the entries that it
-runs: every top-level entry except the random-start entries (``*_rinit``) and
-the small build's short-window entries, which are left out for time (their
-coverage was not measured apart), and the pulse player and two-tone
-readout bench entries, which reach the player's output saturation and the
-discriminator's shift limit that no top-level test reaches. Verilator counts the combinational branches that it
-evaluates on a random state before reset takes effect, so the random-start
-runs would count branches that the design never takes. The other unit
-entries add no line, branch or cover point and would need seven more models.
-``make test`` still runs every entry on the simulator. Set ``COVERAGE_JOBS``
-to limit the parallel runs.
+CI runs ``make coverage`` after ``make mutants``. ``dv/coverage/runs.txt``
+lists the entries that it runs. They are a subset of the top-level entries and
+of the pulse player and two-tone readout bench entries that together reach
+every line, branch and cover point counted, picked by a greedy set cover over
+the coverage data of single runs with the cheapest entries first. The entries
+left out stay in the file as comments, and ``make test`` still runs every
+entry on the simulator. A change to the RTL or to a test can give a left-out
+entry a point of its own, so run the whole list again after one. The
+random-start entries (``*_rinit``) and the small build's short-window entries
+are never listed, because they are left out for time. Verilator counts the
+combinational branches that it evaluates on a random state before reset takes
+effect, so the random-start runs would count branches that the design never
+takes. The other unit entries add no line, branch or cover point and would
+need seven more models. Set ``COVERAGE_JOBS`` to limit the parallel runs.
 
 Cover points
 ------------
