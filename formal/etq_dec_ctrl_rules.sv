@@ -149,10 +149,12 @@ module etq_dec_ctrl_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_busy == (i_phase != PHASE_IDLE || i_commit_valid));
 
+`ifdef FORMAL
   // Reach a grow step and a decode cut at its limit
   c_grow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_phase == PHASE_GROW && i_any_odd);
   c_limited :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_valid && i_overrun);
+`endif
 
 endmodule

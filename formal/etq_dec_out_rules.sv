@@ -77,10 +77,12 @@ module etq_dec_out_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_rec_valid || i_drop || held_r != LEVEL_W'(OUT_DEPTH) || taken);
 
+`ifdef FORMAL
   // Reach a drop and a record taken after a stall
   c_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drop);
   c_taken_after_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) taken && stall_r);
+`endif
 
 endmodule

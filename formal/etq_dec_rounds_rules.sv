@@ -340,10 +340,12 @@ module etq_dec_rounds_rules
         !(i_row_valid[t] && i_row_ready[t]) || !popped_last_r[t]);
   end
 
+`ifdef FORMAL
   // Reach a round completed by its records and one filled at its timeout
   c_round :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) complete_r && r0_r == 2);
   c_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) round_fill);
+`endif
 
 endmodule

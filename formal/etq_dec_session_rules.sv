@@ -180,8 +180,10 @@ module etq_dec_session_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_stopping || quiet_r < QUIET_W'(STOP_END_MAX));
 
+`ifdef FORMAL
   // Reach an end after a stop with commits, and two sessions
   c_second_end :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) is_end && session_r == SESSION_W'(2));
+`endif
 
 endmodule

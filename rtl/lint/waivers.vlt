@@ -18,3 +18,5 @@ lint_off -rule UNUSEDPARAM -file "*etq_dec_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_awprot'"
 lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_arprot'"
 lint_off -rule UNUSEDSIGNAL -file "*etq_dec_top.sv" -match "Signal is not used: 'i_s_axil_wstrb'"
+// The engine controller's checker reads the odd flag only in its formal cover of a grow step
+lint_off -rule UNUSEDSIGNAL -file "*etq_dec_ctrl_rules.sv" -match "Signal is not used: 'i_any_odd'"
