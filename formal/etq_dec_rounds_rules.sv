@@ -102,6 +102,7 @@ module etq_dec_rounds_rules
   logic    [    N_TYPES-1:0]                 popped_last_r;
   logic                                      final_seen_r;
   logic                                      backlog_seen_r;
+  logic                                      frozen;
   logic                                      complete_r;
   logic                                      completed;
   round_t                                    completed_round;
@@ -293,29 +294,33 @@ module etq_dec_rounds_rules
     else if (quiet_r != '1) quiet_r <= quiet_r + 1'b1;
   end
 
+  // Stop comparing with the reference at BACKLOG, which freezes the rounds and their counts
+  // in the cycle before it is raised and ends the session
+  assign frozen = i_backlog || backlog_seen_r;
+
   // Rounds complete in order, each exactly once, when the reference completes them
   a_rounds_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-      i_rounds_done == ROUND_W'(r0_r) || round_fill);
+      frozen || i_rounds_done == ROUND_W'(r0_r) || round_fill);
   a_fill_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-      !round_fill || (timeout_on_r && running_r && fill_missing != '0 && i_timeout));
+      frozen || !round_fill || (timeout_on_r && running_r && fill_missing != '0 && i_timeout));
   a_data_fill_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-      !data_fill || (timeout_on_r && running_r && (data_fill_missing == '0 || i_timeout)));
+      frozen || !data_fill || (timeout_on_r && running_r && (data_fill_missing == '0 || i_timeout)));
   a_no_round_past_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
       !bounded_r || r0_r <= n_rounds_r);
 
   // Records taken equal records placed, ignored or counted, event for event
   a_count_stale :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count_stale == counted.stale);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen || i_count_stale == counted.stale);
   a_count_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count_early == counted.early);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen || i_count_early == counted.early);
   a_count_duplicate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count_duplicate == counted.duplicate);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen || i_count_duplicate == counted.duplicate);
   a_count_missing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_count_missing == counted.missing);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen || i_count_missing == counted.missing);
 
   // Each completed round leaves as exactly one row per engine that owes one, in order
   for (genvar t = 0; t < N_TYPES; t++) begin : g_rows

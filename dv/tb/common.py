@@ -16,8 +16,12 @@ class WatchdogExpired(Exception):
 def value_of(handle):
     """Integer value of a port, or None while any bit is X or Z."""
     # Parse the simulator's bit string here, because a LogicArray built for
-    # every read of every port in every cycle costs more than the sampling itself
-    text = handle._handle.get_signal_val_binstr().translate(_WEAK_LEVELS)
+    # every read of every port in every cycle costs more than the sampling itself.
+    # A stand-in for a tied port has no simulator handle and gives its value.
+    raw = getattr(handle, "_handle", None)
+    if raw is None:
+        return int(handle.value)
+    text = raw.get_signal_val_binstr().translate(_WEAK_LEVELS)
     if "-" in text:
         return None
     try:

@@ -94,6 +94,8 @@ class SequencerEnv(EtqEnv):
             monitor.errors = errors
             monitor.released = released
             monitor.slots = len(dut.o_res_tdata) // 128
+            monitor.tvalid = dut.o_res_tvalid
+            monitor.tready = dut.i_res_tready
             monitor.sink = NoSink()
 
         self.results.bind = bind
