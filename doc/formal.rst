@@ -569,7 +569,10 @@ which binds ``etq_dec_rounds_rules``, ``etq_dec_ctrl_rules`` (into each
 engine, checking the decode limit as well), ``etq_dec_session_rules`` and
 ``etq_dec_out_rules`` into every decoder simulation of both builds, with the
 full record width. The contracts that the proofs assume are asserted there,
-including the settling bound of the real array.
+including the settling bound of the real array. The round checker stops
+comparing ROUNDS, fills and counts with its reference once BACKLOG is raised,
+because the design freezes the rounds in the cycle before and the session
+ends there. The closure tests check those counts against the model.
 
 The decoder proofs leave out the defect bits of each detector row and each
 commit's flips (the testbench's model checks both), the moment of a timeout
