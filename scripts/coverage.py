@@ -161,9 +161,10 @@ def report(points, out):
         if kind == "v_user":
             design, label = cover_name(point)
             if design is None:
-                problems.append(f"cover point {hierarchy(point)}.{label} is in no known checker")
-            else:
-                covers[design][label] += point["count"]
+                # A cover of a bound rule checker counts by its label for the design it sits in
+                top = hierarchy(point).split(".", 1)[0]
+                design = "decoder" if top.startswith("etq_dec") else "sequencer"
+            covers[design][label] += point["count"]
             continue
         if not name:
             continue
