@@ -217,136 +217,102 @@ Abstractions
 Results
 -------
 
-.. list-table:: Last run of ``make formal FORMAL_JOBS=2`` (two proofs at a time, on a machine shared with other work at a load average of about 20 on 8 cores)
+.. list-table:: Run of ``make formal`` with ``FORMAL_JOBS=8`` at commit ab5ae4e, eight proofs at a time on 8 cores with nothing else running
    :header-rows: 1
 
    * - Proof
      - Result
-     - Wall seconds
-     - CPU seconds
+     - Seconds
+   * - ``boxcar``
+     - PASS
+     - 182
+   * - ``branch``
+     - PASS
+     - 169
+   * - ``branch_cover``
+     - PASS
+     - 304
+   * - ``dec_ctrl``
+     - PASS
+     - 3
+   * - ``dec_ctrl_limit``
+     - PASS
+     - 2
+   * - ``dec_frame``
+     - PASS
+     - 21
+   * - ``dec_out``
+     - PASS
+     - 6
+   * - ``dec_rounds``
+     - PASS
+     - 57
+   * - ``dec_rounds_data``
+     - PASS
+     - 22
+   * - ``queues``
+     - PASS
+     - 138
    * - ``regs_axi``
      - PASS
      - 2
-     - 1
-   * - ``result_stream_handshake``
-     - PASS
-     - 13
-     - 10
-   * - ``result_stream_tone0``
-     - PASS
-     - 38
-     - 35
-   * - ``result_stream_tone1``
-     - PASS
-     - 29
-     - 27
    * - ``result_stream_cover``
      - PASS
      - 8
-     - 6
-   * - ``timebase_state``
+   * - ``result_stream_handshake``
      - PASS
-     - 5
-     - 4
-   * - ``timebase_word``
+     - 16
+   * - ``result_stream_tone0``
      - PASS
-     - 9
-     - 8
+     - 50
+   * - ``result_stream_tone1``
+     - PASS
+     - 45
    * - ``timebase_cover``
      - PASS
-     - 8
-     - 7
-   * - ``branch``
+     - 10
+   * - ``timebase_state``
      - PASS
-     - 168
-     - 159
-   * - ``branch_cover``
+     - 10
+   * - ``timebase_word``
      - PASS
-     - 290
-     - 277
-   * - ``queues``
-     - PASS
-     - 128
-     - 121
-   * - ``boxcar``
-     - PASS
-     - 183
-     - 174
+     - 10
    * - ``tone_results``
      - PASS
-     - 122
-     - 119
+     - 136
    * - ``tone_results_cover``
      - PASS
-     - 20
-     - 18
+     - 19
 
-The run took 9 minutes 4 seconds of wall time and 979 CPU seconds in all,
-against 1,569 CPU seconds for the proofs as they were before the split, each
-run alone beside one other job. CPU seconds are the process time that
-SymbiYosys reports for each proof. On a loaded machine a proof gets only part
-of a core, and in earlier runs at a load average of about 30 the wall time of
-a proof was up to three times its CPU time. The five proofs of more than 100
-CPU seconds (``branch``, ``branch_cover``, ``queues``, ``boxcar`` and
-``tone_results``) took between 122 s and 290 s, and every other proof took
-38 s or less. CI runs one proof per core, so its wall time cannot be less than
-the longest proof.
+The 20 proofs took 1,172 CPU seconds in all. ``branch_cover`` took 304 s of
+its 420 s time-out, and every other proof 182 s or less. CI runs one proof
+per core, so its wall time cannot be less than that of the longest proof.
 
-Before the split, in a run on the same machine one proof at a time beside one
-other job, ``result_stream`` took 299 s (240 CPU seconds), ``timebase_drain``
-261 s (150) and ``timebase_preroll`` 418 s (219), close to the 420 s time-out.
+The result stream and timebase proofs were split by their checks, as above.
 The record checks of the two tones share no staging, so each record proof
 drops the other tone's data from its cone, and ABC's ``bmc3`` decides each in
-under a quarter of the yices run. The handshake rules hold from one cycle to
-the next, so PDR proves them for every depth. Most of the timebase's PDR time
-went into the 61-bit word count, whose checks need the drain counters of the
-unit and the reference to agree. The run state checks alone take PDR a few
-seconds, and under them the word count checks are proved by induction. The
-base case of ``timebase_word`` runs 72 steps, so that a fault in the drain
-ends in a counterexample rather than an undecided induction.
+a fraction of the time of the single proof. The handshake rules hold from one
+cycle to the next, so PDR proves them for every depth. Under the run state
+checks the word count checks are proved by induction, with a base case of 72
+steps, so that a fault in the drain ends in a counterexample rather than an
+undecided induction. Building the table hold and the result timing of
+``etq_fv_branch.sv`` into its inputs cut ``branch`` from about 245 to 170 CPU
+seconds, but ``branch_cover`` then took about twice as long, so the harness
+offers both forms.
 
-Tried one at a time on the loaded machine, these settings did not make a
-proof faster and were not kept: yices for ``queues`` and ``tone_results``,
-bitwuzla and ``btormc`` for ``branch`` in place of ``bmc3``, ``bmc3`` with
-CaDiCaL or Glucose, ``scorr`` and ``dc2`` ahead of ``bmc3``, boolector,
-``smtbmc --syn`` and ``--nopresat`` for ``branch_cover``, memories mapped to
-registers before the AIGER model is written (which wrote the model of
-``boxcar`` four times faster, but ``bmc3`` then took longer), and splits of
+These settings did not make a proof faster and were not kept: yices for
+``queues`` and ``tone_results``, bitwuzla and ``btormc`` for ``branch``,
+``bmc3`` with CaDiCaL or Glucose, ``scorr`` and ``dc2`` ahead of ``bmc3``,
+boolector, ``smtbmc --syn`` and ``--nopresat`` for ``branch_cover``, memories
+mapped to registers before the AIGER model is written, and splits of
 ``branch`` by arm and by drive channel, ``queues`` by queue, ``boxcar`` into
-close and tag checks and ``tone_results`` into record and fixed-path checks,
-in each of which one part cost about as much as the whole proof. Building the
-table hold and the result timing of ``etq_fv_branch.sv`` into its inputs cut
-``branch`` from 245 to 170 CPU seconds, but ``branch_cover`` then took about
-twice as long to reach the same step, so the harness now offers both forms.
-Before, ``branch`` took 356 s (246 CPU seconds) and ``branch_cover`` 272 s
-(221), each run alone beside one other job.
+close and tag checks and ``tone_results`` into record and fixed-path checks.
 
-In a CI run with nothing else on the machine, ``queues`` took 236 s and
-``branch`` 212 s, against the 420 s time-out. In an earlier CI run that shared
-the machine with a layout run, ``queues`` took 340 s, so its harness was made
-smaller at the same depth (the 8-entry RAM model with narrow words, the push
-and outcome rules built into the inputs, and reset in the first step only).
-Run with ``python3 formal/run.py --filter '^queues$'`` at the same time as the
-earlier harness on a loaded machine (load average 13 to 19 on 8 cores), it
-took 82 s and 83 s in two runs where the earlier harness took 199 s and 214 s.
-In the last CI run on 8 cores it took 65 s, and ``branch`` 169 s. Its last
-step had 127,440 variables and 98,812 conflicts against 278,575 and 115,998.
-On copies of the design, the skip continuation placed one instruction too far
-still failed ``a_order`` at step 12, and a WINDOW from the pending list placed
-on the next sample still failed ``a_own_sample`` at step 7.
-
-The record proofs of the result stream are bounded at 14 steps instead of 12
-and ``tone_results`` at 16 instead of 14. Tried alone, the single result
-stream proof at 18 steps and ``tone_results`` at 20 did not finish within the
-420 s time-out. ``tone_results`` reached step 16 after 202 s of that run, so a
-deeper bound would leave no margin. The branch proof now keeps eight table
-entries live instead of two. Alone it took 176 s (four entries) and 225 s
-(eight entries), and ``branch_cover`` 197 s and 249 s, so eight entries cost
-about as much as two did under a similar load. ``queues`` stays at 13 steps,
-because the fourteenth step was too slow for the time-out, and ``boxcar`` at
-30 steps, after a run at 34 steps took 373 s while other proofs shared the
-machine. The planted faults of both proofs were found at steps 27 and 12,
-inside these depths.
+The depths are the deepest that fit the time-out with room. The result
+stream's record proofs at 18 steps and ``tone_results`` at 20 did not finish
+within 420 s, ``queues`` stays at 13 steps because its fourteenth step was too
+slow, and ``boxcar`` at 30 steps, after a run at 34 steps took 373 s. The
+branch proof keeps eight table entries live.
 
 Because a bounded proof says nothing beyond its depth, the cover proofs show
 that the interesting cases happen inside it. For ``boxcar`` and ``queues`` a
@@ -520,33 +486,8 @@ free symbolic result that the array gives the controller.
      - ``dec_out``
      - Slots, pointers, level and drop
 
-.. list-table:: Last run of ``python3 formal/run.py --filter '^dec_' --jobs 2`` (load average about 30 on 8 cores)
-   :header-rows: 1
-
-   * - Proof
-     - Result
-     - Seconds
-   * - ``dec_ctrl``
-     - PASS
-     - 4
-   * - ``dec_ctrl_limit``
-     - PASS
-     - 2
-   * - ``dec_frame``
-     - PASS
-     - 32
-   * - ``dec_out``
-     - PASS
-     - 8
-   * - ``dec_rounds``
-     - PASS
-     - 71
-   * - ``dec_rounds_data``
-     - PASS
-     - 31
-
-The six proofs took 149 s of job time and 91 CPU seconds. ``dec_rounds`` is
-bounded at 10 steps because its last step alone took about 50 s in trial runs.
+``dec_rounds`` is bounded at 10 steps because its last step alone took about
+50 s in trial runs.
 A session's first records reach the counts at step 8, so the counts are
 checked for the records of two cycles, the second judged against the first's
 placements, and ROUNDS for the records of five. An earlier harness with

@@ -7,33 +7,56 @@ gives the reason. Tests that are expected to fail are also listed, one per
 line, in ``dv/known_failures.txt``, which ``make test`` reads so that they are
 reported as known failures and do not fail the run.
 
-Every feature of the sequencer is built, and every target is met by the make
-target that measures it (see the README). The decoder's RTL and its top-level
-tests are complete, and its targets are met, but its sign-off steps are not
-all built yet (below).
+Every feature of the sequencer and of the decoder is built and tested at the
+top level, and every target of the requirements is met by the make target that
+measures it (see the README), except those listed under "Targets not met".
 
-Not built yet
--------------
+Targets not met
+---------------
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
-   * - Item
-     - Reason
-   * - Decoder coverage
-     - ``make coverage`` measures the sequencer's RTL only. The decoder's
-       lines, branches and cover points are not measured yet.
-   * - Decoder proofs
-     - ``make formal`` holds no proof of the decoder yet (round order, records
-       in against records placed and counted, one commit per decode, one end
-       record per session, phase bounds, stream stability). The decoder's
-       concurrent assertions run in every decoder simulation.
-   * - Large decoder layout
-     - ``make pnr`` lays out the small decoder build whole (unit
-       ``dec_small``, about 29,000 cells). The large build, 535,323 cells
-       after synthesis, is synthesized and timed (``make synth``) but not
-       laid out.
+   * - Target
+     - Reason and best figure
+   * - Large decoder build in ``make coverage``
+     - ``make coverage`` measures the decoder in its small build only. The
+       large build's Verilator model took 1,324 CPU seconds to compile and run
+       one entry with the usual optimization, and 668 CPU seconds to compile
+       alone without optimization, which is about a tenth of the whole CI
+       budget. Its one run that was measured (``dec_err_aborted_large``)
+       reached no decoder line, branch or cover point that the small build's
+       list misses, as both builds share every source line.
+   * - Half the CI cost
+     - CI's CPU seconds were to come down to half of the 15,018 s that
+       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. On this
+       machine (8 cores) the same commit took 153 s in lint and 7,921 s in
+       test while other work shared it, and its test job then stopped on
+       wall-clock time-outs. The last run at the release's sources took
+       11,353 CPU seconds (lint 248, test 7,822, elab 4, mutants 828,
+       coverage 1,279, formal 1,172), so about 76% of the first
+       figure, although it also holds the decoder's coverage, proofs and
+       closure tests. The coverage list, the Verilator runtime, the proofs
+       and the testbenches were made cheaper, but the simulator's own
+       evaluation of the design takes about two thirds of every test run,
+       and no test, seed or run length was cut. On two cores up to two times
+       slower than these, such a run would take about 190 minutes,
+       longer than CI's 120.
+   * - Every proof within half its time-out
+     - In the last run of ``make formal`` (eight proofs at a time on 8
+       cores) ``branch_cover`` took 304 s of its 420 s time-out. Every other
+       proof took 182 s or less. The settings tried on it are listed in
+       ``doc/formal.rst``.
+   * - Worst setup slack of the large sequencer build
+     - Two runs of ``make synth-large`` at commit 2ef573d, whose sequencer
+       RTL differs from release 1.0's only in the BUILD version, gave -34 ps
+       of worst setup slack at the slow corner, over 48 endpoints. The path
+       runs from a tone's settings register (``cfg_fixed_r`` in
+       ``etq_tone_results``) through 19 cells to the input register of its
+       fixed-path discriminator. Earlier runs of nearly the same RTL gave
+       27 ps. The small build gave 16 ps, and the ``tone_results`` and
+       ``discriminator`` layout units meet their clock.
 
 Failing tests
 -------------
@@ -90,19 +113,22 @@ Weaknesses
        discriminator per tone and the 16-record staging add more state. The
        small build grew from 97,886 to 125,596 registers (``make synth``).
    * - Setup margin
-     - ``make synth`` meets the clock with 27 ps (large) and 82 ps (small) of
-       worst setup slack, and its layout estimate leaves 0 ps to spare in
-       both builds. Runs of the same sources have differed by up to 50 ps,
-       so a small change can bring back a failing path.
+     - ``make synth`` meets the clock in the small build with 16 ps and
+       misses it in the large build by 34 ps (above), and runs of the same
+       sources have differed by up to 60 ps, so a small change can bring
+       back a failing path or remove one.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
-       and ``doc/formal.rst`` gives each depth and cut. The branch
-       proof takes one tone and eight live table entries, the queue proof
-       stops at 13 steps, and the result stream (14 steps) and result path
-       (16 steps) proofs see drops and long backlogs only in their cover runs.
-       The queue proof's smaller harness took 65 s of its 420 s time-out in
-       the last CI run on 8 cores (``make formal``), where the earlier harness
-       had taken 236 s to 340 s.
+       and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
+       one tone and eight live table entries and 40 steps, the queue proof
+       stops at 13 steps, the boxcar proof at 30 and the result path proof at
+       16, and the result stream's record proofs at 14. Drops and long
+       backlogs are seen only in the cover runs. The decoder's round proof is
+       bounded at 10 steps, so its record counts are checked over the first
+       two cycles of records only, its data-record proof at 14, the session
+       proof at 32 and the limit proof at 24 with DECODE_LIMIT up to 12. Row
+       contents, commit flips, the cycle of a timeout fill and the drain of
+       the row FIFOs are left to simulation.
    * - Arm and queue rules in simulation
      - The queue reference bound into the top-level tests follows the push
        order but not the issue cycles, so it does not check LEVEL, the rate
@@ -159,6 +185,11 @@ Weaknesses
        delays in two entries (reset from X and the commit boundary test) and
        checks its ports only, because the decoder's assertions bind into RTL
        modules.
+   * - Large decoder layout
+     - ``make pnr`` lays out the small decoder build whole (unit
+       ``dec_small``, about 29,000 cells). The large build, about 535,000
+       cells after synthesis, is synthesized and timed (``make synth``) but
+       not laid out.
    * - Decoder BACKLOG round
      - The specification leaves the engine's speed open, so the model cannot
        tell which round finds a detector-row FIFO full. The BACKLOG test runs

@@ -338,9 +338,11 @@ points, which count each type apart (``t`` = 0 for X, 1 for Z).
 Results
 -------
 
-These figures were measured by ``make coverage`` inside a run of ``.ci/run``
-on a clean clone, on eight cores, at commit 71ea513. The whole ``.ci/run``
-took 27 minutes, of which the coverage step is one part. All 58 runs passed, with 219 test cases and no failure.
+These figures come from the runs of ``make coverage`` inside a run of
+``.ci/run`` on a clean clone, on eight cores, at commit ab5ae4e. All 28 runs
+passed. The check of that run failed on the covers of a bound rule checker,
+which the coverage script no longer placed, and the mended script gave these
+figures from the same runs.
 
 .. list-table::
    :header-rows: 1
@@ -350,42 +352,25 @@ took 27 minutes, of which the coverage step is one part. All 58 runs passed, wit
      - Result
      - Target
    * - Sequencer lines of ``rtl/*.sv``
-     - 1,325 of 1,325 (100.0%)
+     - 1,341 of 1,341 (100.0%)
      - 90%
    * - Sequencer branches of ``rtl/*.sv``
-     - 445 of 445 (100.0%)
+     - 447 of 447 (100.0%)
      - 90%
    * - Sequencer cover points
      - 181 of 181 hit
      - All
-
-The decoder's figures below were measured by the decoder entries of
-``make coverage`` run alone, with the same commands (``dv/run_tests.py --sim
-verilator`` on the "Decoder" section of ``dv/coverage/runs.txt``, then
-``scripts/coverage.py``), at commit e2cf7cf on a shared eight-core machine.
-The eleven runs passed. The compile and the runs took 234 CPU seconds and 6.5
-minutes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Measure
-     - Result
-     - Target
-   * - Decoder lines
-     - 410 of 410 (100.0%)
+   * - Decoder lines, small build
+     - 412 of 412 (100.0%)
      - 90%
-   * - Decoder branches
-     - 224 of 226 (99.1%)
+   * - Decoder branches, small build
+     - 230 of 230 (100.0%)
      - 90%
-   * - Decoder cover points
+   * - Decoder cover points, small build
      - 48 of 48 hit
      - All
 
-The two branches missed are in the decoder's register port, on a write whose
-address arrives before its data and one whose data arrives before its
-address. No harness entry of the small build reaches them.
+The large decoder build is not measured, as ``doc/known_issues.rst`` says.
 
 Verilator counts statements in procedural blocks and the arms of ``if``,
 ``case`` and ``?:``. Continuous assignments and expressions are not counted,
