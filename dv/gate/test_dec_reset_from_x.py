@@ -5,10 +5,13 @@ import os
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Timer
 
 from dec_model import LARGE, SMALL
 from dec_model import regmap as rm
+
+import gate_checks
+from gate_checks import known, text_of
 
 BUILD = {"large": LARGE, "small": SMALL}[os.environ.get("ETQ_BUILD", "small")]
 CLOCK_NS = 2
@@ -30,14 +33,6 @@ GATED = ["o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_arr
          "o_rec_tvalid", "o_irq"] + READY
 
 
-def text_of(handle):
-    return str(handle.value)
-
-
-def known(handle):
-    return handle.value.is_resolvable
-
-
 def drive_idle(dut):
     """Every input at a known idle value, before the first clock edge."""
     dut.i_rst_n.value = Immediate(0)
@@ -53,41 +48,11 @@ def drive_idle(dut):
     dut.i_rec_tready.value = Immediate(1)
 
 
-class Cycles:
-    """Numbers the rising edges and samples the outputs half a period after each."""
+class Cycles(gate_checks.Cycles):
+    """Cycle numbering and output checks with this block's idle values."""
 
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.errors = []
-
-    async def next(self):
-        await RisingEdge(self.dut.i_clk)
-        self.cycle += 1
-        await FallingEdge(self.dut.i_clk)
-
-    def fail(self, text):
-        self.errors.append(f"cycle {self.cycle + 1}: {text}")
-        self.dut._log.error(f"cycle {self.cycle + 1}: {text}")
-
-    def check_known(self):
-        """Every control output known, and every data output known under its valid."""
-        dut = self.dut
-        unknown = [name for name in CONTROL if not known(getattr(dut, name))]
-        for name in unknown:
-            self.fail(f"control output {name} is {text_of(getattr(dut, name))}")
-        for name, valid in DATA.items():
-            handle = getattr(dut, name)
-            if known(handle):
-                continue
-            if not known(getattr(dut, valid)) or int(getattr(dut, valid).value):
-                self.fail(f"data output {name} has unknown bits: {text_of(handle)}")
-        return not unknown
-
-    def expect(self, name, value):
-        handle = getattr(self.dut, name)
-        if not known(handle) or int(handle.value) != value:
-            self.fail(f"{name} is {text_of(handle)}, expected {value:#x}")
+        super().__init__(dut, CONTROL, DATA)
 
     def quiet(self):
         """Every ready and valid low and no interrupt."""
@@ -104,7 +69,7 @@ class Cycles:
 
 
 def control_values(dut):
-    return ", ".join(f"{name} {text_of(getattr(dut, name))}" for name in CONTROL)
+    return gate_checks.control_values(dut, CONTROL)
 
 
 async def read_register(dut, cycles, addr):

@@ -5,9 +5,12 @@ import os
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Timer
 
 from model import regmap as rm
+
+import gate_checks
+from gate_checks import known, text_of
 
 BUILD = rm.BUILDS[os.environ.get("ETQ_BUILD", "small")]
 CLOCK_NS = 2
@@ -22,14 +25,6 @@ CONTROL = ["o_s_axil_awready", "o_s_axil_wready", "o_s_axil_bvalid", "o_s_axil_b
            "o_irq"]
 # Data outputs and the valid under which each must be known
 DATA = {"o_s_axil_rdata": "o_s_axil_rvalid", "o_res_tdata": "o_res_tvalid", "o_dac_tdata": None}
-
-
-def text_of(handle):
-    return str(handle.value)
-
-
-def known(handle):
-    return handle.value.is_resolvable
 
 
 def drive_idle(dut):
@@ -47,42 +42,11 @@ def drive_idle(dut):
     dut.i_res_tready.value = Immediate(1)
 
 
-class Cycles:
-    """Numbers the rising edges and samples the outputs half a period after each."""
+class Cycles(gate_checks.Cycles):
+    """Cycle numbering and output checks with this block's idle values."""
 
     def __init__(self, dut):
-        self.dut = dut
-        self.cycle = 0
-        self.errors = []
-
-    async def next(self):
-        await RisingEdge(self.dut.i_clk)
-        self.cycle += 1
-        await FallingEdge(self.dut.i_clk)
-
-    def fail(self, text):
-        self.errors.append(f"cycle {self.cycle + 1}: {text}")
-        self.dut._log.error(f"cycle {self.cycle + 1}: {text}")
-
-    def check_known(self):
-        """Every control output known, and every data output known where the
-        specification asks for it."""
-        dut = self.dut
-        unknown = [name for name in CONTROL if not known(getattr(dut, name))]
-        for name in unknown:
-            self.fail(f"control output {name} is {text_of(getattr(dut, name))}")
-        for name, valid in DATA.items():
-            handle = getattr(dut, name)
-            if known(handle):
-                continue
-            if valid is None or not known(getattr(dut, valid)) or int(getattr(dut, valid).value):
-                self.fail(f"data output {name} has unknown bits: {text_of(handle)}")
-        return not unknown
-
-    def expect(self, name, value):
-        handle = getattr(self.dut, name)
-        if not known(handle) or int(handle.value) != value:
-            self.fail(f"{name} is {text_of(handle)}, expected {value:#x}")
+        super().__init__(dut, CONTROL, DATA)
 
     def quiet(self):
         """Every ready and valid low, DAC words zero and no interrupt."""
@@ -99,7 +63,7 @@ class Cycles:
 
 
 def control_values(dut):
-    return ", ".join(f"{name} {text_of(getattr(dut, name))}" for name in CONTROL)
+    return gate_checks.control_values(dut, CONTROL)
 
 
 @cocotb.test()
