@@ -57,3 +57,21 @@ class Cycles:
         handle = getattr(self.dut, name)
         if not known(handle) or int(handle.value) != value:
             self.fail(f"{name} is {text_of(handle)}, expected {value:#x}")
+
+    async def watch(self, count, first_known):
+        """Check the outputs of `count` more cycles against the block's idle
+        values, and give the first cycle with every control output known."""
+        for _ in range(count):
+            await self.next()
+            if self.check_known() and first_known is None:
+                first_known = self.cycle + 1
+            self.idle()
+        return first_known
+
+    def log_data_unknown(self):
+        """Log how many bits of each data output are unknown."""
+        for name, valid in self.data.items():
+            bits = text_of(getattr(self.dut, name)).upper()
+            unknown = bits.count("X") + bits.count("Z")
+            where = f" under {valid} {text_of(getattr(self.dut, valid))}" if valid else ""
+            self.dut._log.info(f"data output {name}: {unknown} of {len(bits)} bits unknown{where}")

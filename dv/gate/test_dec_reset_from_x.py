@@ -133,18 +133,9 @@ async def reset_from_unknown(dut):
     first_known = cycles.cycle + 1 if all_known else None
 
     # Following cycles: the present sources ready, nothing else moves
-    for _ in range(WATCH_CYCLES):
-        await cycles.next()
-        all_known = cycles.check_known()
-        if all_known and first_known is None:
-            first_known = cycles.cycle + 1
-        cycles.idle()
+    first_known = await cycles.watch(WATCH_CYCLES, first_known)
     dut._log.info(f"cycle {cycles.cycle + 1}, {WATCH_CYCLES} cycles after reset: {control_values(dut)}")
-    for name, valid in DATA.items():
-        bits = text_of(getattr(dut, name)).upper()
-        unknown = bits.count("X") + bits.count("Z")
-        dut._log.info(f"data output {name}: {unknown} of {len(bits)} bits unknown under {valid}"
-                      f" {text_of(getattr(dut, valid))}")
+    cycles.log_data_unknown()
 
     # Read the ID and BUILD registers on the pins
     for addr, expected in ((rm.REG_ID, rm.BLOCK_ID), (rm.REG_BUILD, rm.build_word(BUILD.d, BUILD.n_src,

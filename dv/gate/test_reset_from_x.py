@@ -93,18 +93,9 @@ async def reset_from_unknown(dut):
     first_known = cycles.cycle + 1 if all_known else None
 
     # Following cycles: ready and valid rise, nothing else moves
-    for _ in range(WATCH_CYCLES):
-        await cycles.next()
-        all_known = cycles.check_known()
-        if all_known and first_known is None:
-            first_known = cycles.cycle + 1
-        cycles.idle()
+    first_known = await cycles.watch(WATCH_CYCLES, first_known)
     dut._log.info(f"cycle {cycles.cycle + 1}, {WATCH_CYCLES} cycles after reset: {control_values(dut)}")
-    for name, valid in DATA.items():
-        bits = text_of(getattr(dut, name)).upper()
-        unknown = bits.count("X") + bits.count("Z")
-        where = f" under {valid} {text_of(getattr(dut, valid))}" if valid else ""
-        dut._log.info(f"data output {name}: {unknown} of {len(bits)} bits unknown{where}")
+    cycles.log_data_unknown()
 
     # Read the ID register on the pins
     dut.i_s_axil_araddr.value = rm.REG_ID
