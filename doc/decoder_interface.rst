@@ -186,8 +186,9 @@ A session ends in one of three ways:
   The end record carries STOPPED.
 * By BACKLOG, when a completing round finds a detector-row FIFO full. The
   session stops as for STOP, the rows of that round are discarded, and the end
-  record carries BACKLOG instead of STOPPED. That round still counts as
-  completed in ROUNDS, and it is the session's last completed round. Records
+  record carries BACKLOG instead of STOPPED, or both when the BACKLOG follows a
+  STOP. That round still counts as completed in ROUNDS, and it is the
+  session's last completed round. Records
   transferred after the record that completed it are ignored and nothing is
   counted for them, and no timeout is raised after it.
 
@@ -237,8 +238,9 @@ An ancilla's record of round ``r`` has offset ``r`` modulo 2^16. The decoder
 assembles up to four rounds at a time, from the oldest incomplete round
 ``R0`` to ``R0 + 3``. It reads the offset as the round ``r`` nearest to
 ``R0``, that is ``r = R0 + delta``, where ``delta`` is ``offset - R0``
-modulo 2^16 read as a signed 16-bit number. The record is then handled by the
-first rule that applies:
+modulo 2^16 read as a signed 16-bit number. Records transferred in one cycle
+are judged together, against the rounds as they stood before that cycle. Each
+record is then handled by the first rule that applies:
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +532,8 @@ The AXI4-Lite port has the same timing and rules as the sequencer's, given in
 the interface specification ("Registers"). Unmapped addresses, map entries at
 ``N_QUBITS`` and above, and addresses that are not a multiple of 4 answer
 SLVERR and read zero. Writes to read-only registers are ignored and answered
-OKAY, and CTRL reads as zero. WSTRB is ignored. The map entries keep only the
-fields below, so their other bits read zero.
+OKAY, and CTRL reads as zero. WSTRB is ignored. Every register keeps only the
+fields below, and its other bits read zero.
 
 .. list-table::
    :header-rows: 1
@@ -681,8 +683,9 @@ answered SLVERR.
 ``o_irq`` is high while any ERROR bit is set whose IRQ_ENABLE bit is set.
 Counters count from reset across sessions, and neither they nor the sticky
 errors clear at START. Reads of the counters, ERROR, STATUS, ROUNDS and the
-frames are exact once no record has been transferred for 64 cycles and neither
-engine is busy.
+frames are exact once no record has been transferred and no CTRL write accepted
+for 64 cycles, and neither engine is busy. After a STOP, STATUS shows STOPPING
+for a few cycles even when nothing is left to decode.
 
 Reset
 -----
@@ -690,8 +693,9 @@ Reset
 A reset of the decoder returns every register, counter and sticky error to
 its reset value and ends any session without an end record. While ``i_rst_n``
 is low no port accepts or offers a transfer: ``o_src_tready``, the AXI4-Lite
-ready and valid outputs, ``o_rec_tvalid`` and ``o_irq`` are low. A register
-access and a START in the first cycle after reset work.
+ready and valid outputs, ``o_rec_tvalid`` and ``o_irq`` are low. As in the
+sequencer, an access offered in the first cycle after reset, a START among
+them, is accepted one cycle later.
 
 A sequencer holds an offered transfer until it is accepted and stages further
 records, so the records of a decoder reset period arrive after the reset. They

@@ -263,10 +263,11 @@ one sample. Each queue applies at most one PLAY, SET_FREQ, SET_PHASE and
 WAIT_BRANCH per word, and at most one WINDOW per sample. A second PLAY in one
 word would cut the first pulse to less than a word and need two envelope reads
 of one bank in one cycle, and a second retune would need two settings for one
-sample lane, so these are refused. A second command of one kind for a word
-(for WINDOW, for a sample) that already holds one from the same queue is
-dropped and sets ILLEGAL, and a late one that is dropped this way sets LATE as
-well. An illegal opcode sets only ILLEGAL.
+sample lane, so these are refused. A late instruction is a command for the
+word on which it takes effect, ``W(c) + LEAD``. A second command of one kind
+for a word (for WINDOW, for a sample) that already holds one from the same
+queue is dropped and sets ILLEGAL, and a late one that is dropped this way sets
+LATE as well. An illegal opcode sets only ILLEGAL.
 
 Rate bound
 ^^^^^^^^^^
@@ -536,14 +537,19 @@ The AXI4-Lite port handles one write and one read at a time and answers each
 with a registered response. A write is accepted in the cycle in which the later
 of its AW and W handshakes completes. A write accepted in cycle ``A`` acts at
 the end of that cycle and is answered in cycle ``A + 1``. A read whose AR
-handshake completes in cycle ``R`` is answered in cycle ``R + 2``. The next
+handshake completes in cycle ``R`` is answered in cycle ``R + 2``. It returns
+the register as it stands in cycle ``R`` or ``R + 1``, so a write accepted in
+cycle ``R`` may or may not be seen, and one accepted earlier is seen. The next
 access of a direction is accepted in the cycle after the previous response of
 that direction is taken, at the earliest, so the next write is accepted in
-cycle ``A + 2`` at the earliest. WSTRB is ignored and every write writes the
-whole register. Unmapped addresses, including those of absent tones, channels
-and queues, and addresses that are not a multiple of 4 answer SLVERR, and their
-reads return zero. Writes to read-only registers are ignored and answered OKAY.
-Write-only registers read as zero.
+cycle ``A + 2`` at the earliest. The ready outputs of a direction are high
+while it is free, so an access offered after the previous response is taken is
+accepted in the cycle in which it is offered. WSTRB is ignored and every write
+writes the whole register. Unmapped addresses, including those of absent tones,
+channels and queues, and addresses that are not a multiple of 4 answer SLVERR,
+and their reads return zero. Writes to read-only registers are ignored and
+answered OKAY. Write-only registers read as zero, and bits outside a register's
+fields read as zero.
 
 Envelope reads and the envelope writes that commit a group are answered later,
 within the bounds given in "Envelope window". While you take every response at
@@ -741,7 +747,8 @@ Branch table
      - RO
      - Live entry ``e``, fields at the shadow's offsets 0x00 to 0x14
 
-Every entry resets to zero, so it is disabled.
+Every entry resets to zero, so it is disabled. The shadow and every entry keep
+the fields of all 16 channels in both builds.
 
 Queues
 ^^^^^^
@@ -769,7 +776,9 @@ push staging, so pushes to different queues may interleave.
      - CLEAR
      - WO
      - Writing ``[0]`` = 1 discards every instruction not yet issued and any
-       partial push
+       partial push. CLEAR neither ends a wait nor cancels a skip count, so
+       the skip of an outcome that returns after the CLEAR, or a skip still
+       owed, discards the next instructions that you push.
 
 A PUSH3 to a full queue is dropped, answered with SLVERR, and sets QUEUE_FULL.
 The push staging keeps its words after a PUSH3, so you can repeat a refused
@@ -861,10 +870,11 @@ reaches the timebase during the pre-roll ends the run in the same way. Its stop
 word is negative, so no command takes effect, no window opens and no pulse
 plays.
 
-START while running is ignored. START while stopping is held (STATUS shows
-START_HELD) and is carried out when the drain ends, so the pre-roll begins in
-cycle ``A + 67`` and ``W`` reads 0 in cycle ``A + 83``. STOP while idle or stopping is ignored, and a held START stays
-held. A new run clears the window numbers and the result vector. NCO settings,
+START while running is ignored, except in the stop cycle. A START accepted in
+the stop cycle or while stopping is held (STATUS shows START_HELD) and is
+carried out when the drain ends, so the pre-roll begins in cycle ``A + 67``
+and ``W`` reads 0 in cycle ``A + 83``. STOP while idle, in the stop cycle or
+while stopping is ignored, and a held START stays held. A new run clears the window numbers and the result vector. NCO settings,
 registers, counters and sticky errors are kept.
 
 Where requests meet
@@ -879,7 +889,9 @@ Where requests meet
      - Both proceed. The pushed instruction can issue from the fourth cycle
        after its push.
    * - A push to a full queue
-     - Dropped with SLVERR and QUEUE_FULL.
+     - Dropped with SLVERR and QUEUE_FULL. The queue is full when it holds 256
+       instructions in the cycle in which the PUSH3 is accepted, even if it
+       issues one in that cycle.
    * - A push during the drain
      - Kept for the next run.
    * - STOP and commands already issued

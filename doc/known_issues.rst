@@ -234,7 +234,16 @@ Weaknesses
        specification says. A record that arrives between the two is counted
        by the decoder and ignored by the model, so the tests send nothing in
        that span. The model also ends a session in the cycle of STOP, so the
-       tests wait for the end record before the next START.
+       tests wait for the end record before the next START. For the same
+       reason the model cannot give a BACKLOG that follows a STOP, whose end
+       record carries both STOPPED and BACKLOG, and no test sends that case.
+   * - START in the last drain cycle
+     - The specification holds a START accepted while stopping and begins the
+       pre-roll in cycle ``A + 67``. Read from the design, a START accepted in
+       cycle ``A + 66``, the last cycle that shows STOPPING, reaches the
+       timebase after the drain has ended and acts as a START while idle, so
+       the pre-roll begins in cycle ``A + 68`` and START_HELD never shows. No
+       test accepts a START in that cycle.
    * - Decoder cases left to the small build or not simulated
      - Counter saturation at 2^32 - 1 and the wrap of ROUNDS and of the round
        fields take too many events to simulate. The closure tests of the
@@ -242,12 +251,6 @@ Weaknesses
        only, so the large build's source ``N_SRC`` and its 16 slots are not
        tried. Records in the two cycles after a CTRL write may or may not be
        taken, and no test sends any there.
-   * - STOP and BACKLOG in one session
-     - If a round that completes from records sent just before a STOP finds a
-       detector-row FIFO full, the end record carries both STOPPED and
-       BACKLOG. The specification does not say which wins, the model gives
-       BACKLOG alone, and no test sends that case. This was found by reading
-       the design.
    * - Engine geometry tie-breaks
      - The model's own checks prove that every committed correction clears its
        window's defects and compare its failure rate with matching. That the
