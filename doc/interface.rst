@@ -802,31 +802,67 @@ ascending order, with no other envelope write in between. The writes of samples
 The write of sample ``8j + 7`` commits the group to the RAM. A read returns the
 sample as held in the RAM.
 
+Each channel's RAM has two banks. Group ``j`` lies in bank ``j mod 2``.
 Playback never waits for the RAM. A commit or a read therefore waits for a
-cycle in which playback leaves the RAM bank of its group free, for
-``ENV_WAIT = 32`` cycles at most. An access that finds no free cycle in that
-time is refused. It is answered with SLVERR and has no effect.
+cycle in which playback leaves the bank of its group free on its own channel,
+for ``ENV_WAIT = 32`` cycles at most, and is placed in the first such cycle.
+An access that finds no free cycle in that time is refused. It is answered
+with SLVERR and has no effect.
 
 .. list-table::
    :header-rows: 1
 
    * - Access
-     - Placed in the RAM
+     - Can be placed in cycles
+     - Placed in cycle ``P``
      - Refused
    * - Commit write accepted in cycle ``A``
-     - OKAY in cycle ``A + 33`` at the latest, and the group is in the RAM
+     - ``A + 1`` to ``A + 32``
+     - OKAY in cycle ``P + 1``, and the group is in the RAM
      - SLVERR in cycle ``A + 33``. The RAM and the staged samples are
        unchanged.
    * - Read whose AR handshake completes in cycle ``R``
-     - OKAY in cycle ``R + 37`` at the latest, with the sample
+     - ``R + 2`` to ``R + 33``
+     - OKAY in cycle ``P + 4``, with the sample
      - SLVERR in cycle ``R + 34``, with zero data
 
-Because a refused commit keeps the staged samples, you can repeat the write of
-sample ``8j + 7`` alone. A read and a commit can wait at the same time, and each
-keeps its own bound. Every access accepted while the block is idle or stopping
-is placed. While pulses start on consecutive words of a channel, playback can
-hold a bank for as long as the starts go on, and accesses to that bank are
-refused, so load envelopes between runs or between pulses.
+Playback holds a bank only in the cycles in which it reads a group for a
+pulse, so an access whose channel and bank meet no such cycle is placed in its
+first cycle. Let ``T`` be the cycle of a pulse's first DAC word (the cycle in
+which ``W`` reads the word of its first sample) and ``s`` its offset, and let
+``G = 2*START`` be the first group of its waveform. The pulse reads groups
+``G`` to ``G + ceil(LENGTH/8) - 1`` (modulo 512) of its channel, one a cycle.
+
+.. list-table:: Group reads of a pulse whose first DAC word is in cycle ``T``
+   :header-rows: 1
+
+   * - Group
+     - Bank
+     - Read in cycle
+   * - ``G``
+     - 0
+     - ``T - 10``, or ``T - 11`` when the channel's earlier pulse reads bank 0
+       in cycle ``T - 10``
+   * - ``G + i``, ``i >= 1``
+     - ``i mod 2``
+     - ``T - 10 + i``
+
+The next start on the channel ends these reads. When it lies on word ``T + n``
+at offset ``s2``, group ``G + n`` is read only if ``s2 > s``, and no later
+group is read. For example, a pulse of LENGTH 64 that is not cut short holds
+bank 0 in cycles ``T - 10``, ``T - 8``, ``T - 6`` and ``T - 4`` and bank 1 in
+cycles ``T - 9``, ``T - 7``, ``T - 5`` and ``T - 3``. Because every pulse
+begins in bank 0, pulses that start on consecutive words of a channel hold its
+bank 0 in every cycle while the starts go on, and accesses to its even groups
+are refused. Load envelopes between runs or between pulses.
+
+A player places one access a cycle. Where a read and a commit of one channel
+could both be placed in the same cycle, the read is placed first and the
+commit waits for its next free cycle. Accesses to different channels never
+wait for each other. A read and a commit can wait at the same time, and each keeps its
+own bound. Because a refused commit keeps the staged samples, you can repeat
+the write of sample ``8j + 7`` alone. Every access accepted while the block is
+idle or stopping is placed.
 
 When a commit accepted in cycle ``A`` is answered OKAY, every pulse whose first
 word is in cycle ``A + 44`` or later plays the new group, and a pulse that

@@ -73,15 +73,14 @@ Weaknesses
    * - Item
      - Reason
    * - Envelope access during dense playback
-     - Word 0 of every pulse lies in bank 0. While pulses start on every word,
-       bank 0 is never free, so every envelope commit or read of an even group
-       is refused with SLVERR after its 32-cycle wait. A read that waits on a
-       busy bank also keeps a pending commit off the RAM, so that commit can
-       be refused although its own bank had free cycles. The bank schedule is
-       not part of the specification, so the model does not predict refusals.
-       The envelope tests check each refused access against the
-       specification's answer cycles themselves and give the model only the
-       accesses that were placed.
+     - Word 0 of every pulse lies in bank 0. While pulses start on every word
+       of a channel, its bank 0 is never free, and every envelope commit or
+       read of an even group there is refused with SLVERR after its 32-cycle
+       wait. The model's bank schedule predicts placement and refusal only in
+       the read and commit cases of ``top_envelope_access_*``. The other
+       envelope tests check each refused access against the answer cycles of
+       the specification and give the model only the accesses that were
+       placed.
    * - Result vector in the stop word
      - When the stop word holds a regular close followed by the ABORTED close
        of a window cut at its last sample, the branch unit sees only the

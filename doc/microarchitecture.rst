@@ -254,11 +254,25 @@ inside the player, so both kinds meet in one cycle. The DAC word for word
 Envelope access
 ---------------
 
-``etq_regs`` sends ``etq_env_req_t`` requests to a player. The player accepts a
-request by raising ``o_env_req_ready`` in a cycle in which the request's bank
-(``addr[0]``) is free, and answers an accepted read with ``o_env_rsp_valid``
-and the 256-bit word a fixed number of cycles later. An accepted write needs
-no answer.
+``etq_regs_env`` inside ``etq_regs`` holds one committed group and one read,
+each with its own age. Every player shows on ``o_env_bank_free`` which of its
+two banks playback leaves free in the current cycle. A bank is held by the
+early word-0 read (``early_read``, bank 0), the normal word-0 read
+(``start_fetch``, bank 0) and the running pulse's next word (``pulse_fetch``,
+the bank of ``pulse_addr_r[0]``), which together make up ``play_busy``.
+
+The registers offer each slot on its channel's ``etq_env_req_t`` port in a
+cycle in which its bank (``addr[0]``) is free. When a read and a commit could
+both go to one player, the read is offered, because the port carries one
+access a cycle. A slot counts as placed in the cycle of its offer. The player
+grants the same offer with ``o_env_req_ready``, which the registers only
+check with an assertion, because waiting for the grant would add a second
+round trip between the registers and the players. The longest envelope path
+runs from the player's pipeline registers through ``play_busy`` and the offer
+back into the player's RAM port registers. A slot that is not placed within
+32 cycles is refused. The player answers a granted read with
+``o_env_rsp_valid`` and the 256-bit word three cycles later. A granted write
+needs no answer.
 
 Registers to units
 ------------------

@@ -44,6 +44,14 @@ What is checked
      - ``top_control_modes_*``, ``top_random_*``
    * - Reset in mid-traffic and an access in the first cycle after reset
      - ``top_control_reset_*``
+   * - An envelope read and a commit that wait at the same time are each
+       answered in the cycle that the bank reads of playback give. A read of
+       a bank held by starts on every word is refused, while a commit to
+       another channel or to the other bank of the same channel is placed,
+       whether it is offered before, with or after the read. Where both can
+       be placed in one cycle, the read goes first.
+     - ``top_envelope_access_*`` (``read_and_commit_across_channels``,
+       ``read_and_commit_one_channel``)
    * - Random programs with stops, ADC gaps, DAC stalls and backpressure
      - ``top_random_*``, ``top_feedback_random_*``
    * - Random initial state of every flop

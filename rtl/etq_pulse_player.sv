@@ -2,7 +2,9 @@
 
 module etq_pulse_player
   import etq_pkg::*;
-(
+#(
+    localparam int BANKS = ENV_WORDS / ENV_BANK_WORDS
+) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic         [WORD_COUNT_W-1:0] i_word,
@@ -16,6 +18,7 @@ module etq_pulse_player
     input  etq_wave_t    [       WAVES-1:0] i_wave_table,
     input  etq_env_req_t                    i_env_req,
     output logic                            o_env_req_ready,
+    output logic         [       BANKS-1:0] o_env_bank_free,
     output logic                            o_env_rsp_valid,
     output logic         [  ENV_WORD_W-1:0] o_env_rsp_rdata,
     output logic         [ CONV_WORD_W-1:0] o_dac_tdata,
@@ -25,7 +28,6 @@ module etq_pulse_player
     output logic                            o_dac_stall
 );
 
-  localparam int BANKS = 2;
   localparam int ROW_W = ENV_ADDR_W - 1;
   localparam int LEN_W = $clog2(ENV_SAMPLES);
   localparam int COUNT_W = LEN_W + 1;
@@ -296,6 +298,7 @@ module etq_pulse_player
 
   // Envelope access on a bank that playback leaves free
 
+  logic      [          BANKS-1:0] bank_free;
   logic                            env_bank;
   logic                            env_grant;
   logic                            env_read;
@@ -311,11 +314,13 @@ module etq_pulse_player
   logic                            env_rsp_valid_r;
   logic      [     ENV_WORD_W-1:0] env_rsp_rdata_r;
 
+  assign bank_free = {BANKS{alive_r}} & ~play_busy;
   assign env_bank = i_env_req.addr[0];
-  assign env_grant = alive_r & i_env_req.valid & ~play_busy[env_bank];
+  assign env_grant = i_env_req.valid & bank_free[env_bank];
   assign env_read = env_grant & ~i_env_req.write;
 
   assign o_env_req_ready = env_grant;
+  assign o_env_bank_free = bank_free;
 
   // Register the RAM ports
   always_ff @(posedge i_clk) begin

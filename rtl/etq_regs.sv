@@ -8,7 +8,8 @@ module etq_regs
     parameter int N_DRIVE = 16,
     localparam int N_TONES = N_LINES * TONES_PER_LINE,
     localparam int N_QUEUES = N_TONES + N_DRIVE,
-    localparam int N_CLOSES = N_TONES * SAMPLES_PER_WORD
+    localparam int N_CLOSES = N_TONES * SAMPLES_PER_WORD,
+    localparam int ENV_BANKS = ENV_WORDS / ENV_BANK_WORDS
 ) (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
@@ -54,6 +55,7 @@ module etq_regs
     // Envelope access
     output etq_env_req_t  [      N_DRIVE-1:0]                    o_env_req,
     input  logic          [      N_DRIVE-1:0]                    i_env_req_ready,
+    input  logic          [      N_DRIVE-1:0][    ENV_BANKS-1:0] i_env_bank_free,
     input  logic          [      N_DRIVE-1:0]                    i_env_rsp_valid,
     input  logic          [      N_DRIVE-1:0][   ENV_WORD_W-1:0] i_env_rsp_rdata,
     // Events
@@ -554,6 +556,7 @@ module etq_regs
       .o_read_data    (env_data),
       .o_env_req      (o_env_req),
       .i_env_req_ready(i_env_req_ready),
+      .i_env_bank_free(i_env_bank_free),
       .i_env_rsp_valid(i_env_rsp_valid),
       .i_env_rsp_rdata(i_env_rsp_rdata)
   );

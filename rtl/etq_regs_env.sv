@@ -5,7 +5,8 @@ module etq_regs_env
 #(
     parameter int N_DRIVE = 16,
     localparam int CHANNEL_IDX_W = $clog2(MAX_DRIVE),
-    localparam int SAMPLE_IDX_W = $clog2(ENV_SAMPLES)
+    localparam int SAMPLE_IDX_W = $clog2(ENV_SAMPLES),
+    localparam int ENV_BANKS = ENV_WORDS / ENV_BANK_WORDS
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -26,6 +27,7 @@ module etq_regs_env
     // Player ports
     output etq_env_req_t [      N_DRIVE-1:0]                 o_env_req,
     input  logic         [      N_DRIVE-1:0]                 i_env_req_ready,
+    input  logic         [      N_DRIVE-1:0][ ENV_BANKS-1:0] i_env_bank_free,
     input  logic         [      N_DRIVE-1:0]                 i_env_rsp_valid,
     input  logic         [      N_DRIVE-1:0][ENV_WORD_W-1:0] i_env_rsp_rdata
 );
@@ -63,13 +65,10 @@ module etq_regs_env
   logic [    MAX_DRIVE-1:0][ENV_WORD_W-1:0] rsp_rdata_all;
   logic [   ENV_WORD_W-1:0]                 rdata;
 
-  // Offer to the players
-  logic                                     offer_read;
-  logic                                     offer_write;
-  logic [CHANNEL_IDX_W-1:0]                 offer_channel;
+  // Offers to the players
+  logic [      N_DRIVE-1:0]                 read_offer;
+  logic [      N_DRIVE-1:0]                 write_offer;
   logic [      N_DRIVE-1:0]                 offer_valid;
-  logic [    MAX_DRIVE-1:0]                 ready_all;
-  logic                                     offer_ready;
   logic                                     read_placed;
   logic                                     write_placed;
   logic                                     read_expired;
@@ -85,30 +84,31 @@ module etq_regs_env
     else if (i_write && !commit) stage_r[write_lane] <= i_write_data;
   end
 
-  // Offer the read first, and the write while no read waits
-  assign offer_read = read_valid_r;
-  assign offer_write = write_valid_r && !read_valid_r;
-  assign offer_channel = offer_read ? read_channel_r : write_channel_r;
-  assign offer_valid = (offer_read || offer_write) ? N_DRIVE'(1) << offer_channel : '0;
-
+  // Offer each slot to its own player in a cycle in which its bank is free, the read first
+  // when both could go to one player. Placement is taken from the reported bank state, not
+  // from the players' ready, to keep a single round trip between the registers and players.
   always_comb begin
-    ready_all = '0;
-    ready_all[N_DRIVE-1:0] = i_env_req_ready;
+    for (int d = 0; d < N_DRIVE; d++) begin
+      read_offer[d] = read_valid_r && read_channel_r == CHANNEL_IDX_W'(d)
+                    && i_env_bank_free[d][read_addr_r[0]];
+      write_offer[d] = write_valid_r && write_channel_r == CHANNEL_IDX_W'(d)
+                     && i_env_bank_free[d][write_addr_r[0]] && !read_offer[d];
+    end
   end
 
-  assign offer_ready   = ready_all[offer_channel];
-  assign read_placed   = offer_read && offer_ready;
-  assign write_placed  = offer_write && offer_ready;
+  assign offer_valid   = read_offer | write_offer;
+  assign read_placed   = |read_offer;
+  assign write_placed  = |write_offer;
 
-  // Refuse a slot in its last cycle if its player did not take it
+  // Refuse a slot in its last cycle if it was not placed
   assign read_expired  = read_valid_r && !read_placed && read_age_r == AGE_LAST;
   assign write_expired = write_valid_r && !write_placed && write_age_r == AGE_LAST;
 
   always_comb begin
     for (int d = 0; d < N_DRIVE; d++) begin
       o_env_req[d].valid = offer_valid[d];
-      o_env_req[d].write = offer_write;
-      o_env_req[d].addr  = offer_read ? read_addr_r : write_addr_r;
+      o_env_req[d].write = write_offer[d];
+      o_env_req[d].addr  = read_offer[d] ? read_addr_r : write_addr_r;
       o_env_req[d].wdata = write_data_r;
     end
   end
@@ -182,22 +182,42 @@ module etq_regs_env
   assign o_read_data = rdata[read_lane_r*AXI_DATA_W+:AXI_DATA_W];
 
   // Checks
-  logic [MAX_DRIVE-1:0] rsp_other;
+  logic [MAX_DRIVE-1:0]                rsp_other;
+  logic [MAX_DRIVE-1:0][ENV_BANKS-1:0] free_all;
+  logic                                read_free;
+  logic                                write_free;
+  logic                                shared_player;
 
   always_comb begin
     rsp_other = rsp_valid_all;
     rsp_other[read_channel_r] = 1'b0;
+    free_all = '0;
+    free_all[N_DRIVE-1:0] = i_env_bank_free;
   end
+
+  assign read_free = free_all[read_channel_r][read_addr_r[0]];
+  assign write_free = free_all[write_channel_r][write_addr_r[0]];
+  assign shared_player = read_valid_r && read_channel_r == write_channel_r;
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !write_valid_r);
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read |-> !read_valid_r && !read_answer_r);
-  a_one_offer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({offer_read, offer_write}));
-  a_ready_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_env_req_ready & ~offer_valid) == '0);
+  a_one_read_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_offer));
+  a_one_commit_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_offer));
+  a_one_access_per_player :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (read_offer & write_offer) == '0);
+  a_offer_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_env_req_ready == offer_valid);
+  a_read_placed_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r && read_free |-> read_placed);
+  a_write_placed_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid_r && write_free && !(shared_player && read_free) |-> write_placed);
   a_write_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> ##[1:ENV_WAIT] o_write_done);
   a_read_bounded :

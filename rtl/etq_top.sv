@@ -7,7 +7,8 @@ module etq_top
     parameter int TONES_PER_LINE = 8,
     parameter int N_DRIVE = 16,
     localparam int N_TONES = N_LINES * TONES_PER_LINE,
-    localparam int N_QUEUES = N_TONES + N_DRIVE
+    localparam int N_QUEUES = N_TONES + N_DRIVE,
+    localparam int ENV_BANKS = ENV_WORDS / ENV_BANK_WORDS
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
@@ -98,6 +99,7 @@ module etq_top
   // Envelope access
   etq_env_req_t    [      N_DRIVE-1:0]                       env_req;
   logic            [      N_DRIVE-1:0]                       env_req_ready;
+  logic            [      N_DRIVE-1:0][       ENV_BANKS-1:0] env_bank_free;
   logic            [      N_DRIVE-1:0]                       env_rsp_valid;
   logic            [      N_DRIVE-1:0][      ENV_WORD_W-1:0] env_rsp_rdata;
 
@@ -158,6 +160,7 @@ module etq_top
       .o_wave_table      (wave_table),
       .o_env_req         (env_req),
       .i_env_req_ready   (env_req_ready),
+      .i_env_bank_free   (env_bank_free),
       .i_env_rsp_valid   (env_rsp_valid),
       .i_env_rsp_rdata   (env_rsp_rdata),
       .i_late            (late),
@@ -279,6 +282,7 @@ module etq_top
         .i_wave_table   (wave_table[ch]),
         .i_env_req      (env_req[ch]),
         .o_env_req_ready(env_req_ready[ch]),
+        .o_env_bank_free(env_bank_free[ch]),
         .o_env_rsp_valid(env_rsp_valid[ch]),
         .o_env_rsp_rdata(env_rsp_rdata[ch]),
         .o_dac_tdata    (dac_tdata[ch]),

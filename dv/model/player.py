@@ -119,3 +119,39 @@ class ChannelPlayer:
         if word < 0 or word >= self.words:
             return SILENT
         return self.ideal[8 * word:8 * word + 8]
+
+
+# Cycles from a pulse's first group read to its first DAC word
+GROUP_READ_LEAD = 10
+
+
+class BankHold:
+    """Cycles in which playback holds each bank of one channel, from the group reads of its pulses."""
+
+    def __init__(self):
+        self.held = (set(), set())
+
+    def add_run(self, pulses):
+        """Add one run's pulses, each as (cycle of its first DAC word, word, offset, first group, length),
+        in start order."""
+        for index, (cycle, word, offset, group, length) in enumerate(pulses):
+            count = -(-length // 8)
+
+            # Cut the reads at the next start
+            if index + 1 < len(pulses):
+                _, next_word, next_offset, _, _ = pulses[index + 1]
+                distance = next_word - word
+                count = min(count, distance + 1 if next_offset > offset else distance)
+            for i in range(count):
+                when = cycle - GROUP_READ_LEAD + i
+                # The first group moves a cycle earlier when the earlier pulse reads bank 0 in its cycle
+                if i == 0 and when in self.held[0]:
+                    when -= 1
+                self.held[(group + i) % 2].add(when)
+
+    def first_free(self, bank, first, last, taken=None):
+        """First cycle from `first` to `last` in which the bank is free and the player places nothing else."""
+        for cycle in range(first, last + 1):
+            if cycle not in self.held[bank] and cycle != taken:
+                return cycle
+        return None

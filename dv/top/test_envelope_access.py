@@ -1,13 +1,13 @@
-"""Envelope accesses under dense playback, STOP behind a waiting envelope write, and
-envelope accesses in the first cycle after reset."""
+"""Envelope window tests of the top level."""
 
 import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
 from base_test import TopSequence, TopTest
-from env import _int
+from env import HANDSHAKE_LIMIT, _int
 from model import regmap as rm
+from model.player import GROUP_READ_LEAD, BankHold
 from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, read_many, rng_for,
                               smooth_envelope, write_many)
 
@@ -24,6 +24,18 @@ DENSE_WORDS = 250
 # Groups rewritten under playback, played in a later run as waveform 8
 REWRITTEN = list(range(300, 306))
 SPARE_WAVE = 8
+
+# Placement windows and answer delays of the specification's "Envelope window"
+COMMIT_PLACE = (1, ENV_WAIT)
+READ_PLACE = (2, ENV_WAIT + 1)
+COMMIT_PLACED_ANSWER = 1
+READ_PLACED_ANSWER = 4
+
+# Meetings of a read and a commit, under starts on every word of channel 0 from MEET_FIRST
+MEET_FIRST = 30
+MEET_WORDS = 240
+MEET_GROUPS = 32
+MEET_LENGTH = 64
 
 
 def env_index(addr):
@@ -187,9 +199,9 @@ async def finish(env, watch, name, failures):
     """Check the bounds, drop refused accesses from the model's record and check the rest."""
     refused = check_bounds(env, watch, failures)
     forget_refused(env, *refused)
-    prediction = await check_all(env, name)
     for failure in failures:
         env.log.error(failure)
+    prediction = await check_all(env, name)
     assert not failures, f"{name}: {len(failures)} failures"
     return prediction, refused
 
@@ -399,3 +411,307 @@ class envelope_first_cycle_after_reset(TopTest):
     accepted one cycle later and answered within their bounds."""
 
     sequence = EnvelopeFirstCycleAfterResetSequence
+
+
+def meet_program(channel, offsets):
+    """A PLAY of waveform 0 on every word from MEET_FIRST, at the offsets that `offsets` gives.
+    Returns the writes and the (word, offset) of every start."""
+    queue = H.ETQ_QUEUE_OF_DRIVE(channel)
+    writes = []
+    starts = []
+    for k in range(MEET_WORDS):
+        word, offset = MEET_FIRST + k, offsets(k)
+        writes += push_instr(queue, rm.play(8 * word + offset, 0))
+        starts.append((word, offset))
+    return writes, starts
+
+
+def hold_run(env, hold, starts, group=0, length=MEET_LENGTH):
+    """Give `hold` the pulses of the run that is on now."""
+    run = env.timebase.run_at(env.cycle)
+    hold.add_run([(run.cycle_of_word(word), word, offset, group, length) for word, offset in starts])
+
+
+async def offer_read(env, cycle, addr):
+    """Drive a read on the pins so that it can be accepted in `cycle`. Returns the cycle of its AR handshake."""
+    dut = env.dut
+    await env.to_edge(cycle - 1)
+    dut.i_s_axil_araddr.value = addr
+    dut.i_s_axil_arprot.value = 0
+    dut.i_s_axil_arvalid.value = 1
+    for _ in range(HANDSHAKE_LIMIT):
+        await RisingEdge(dut.i_clk)
+        if _int(dut.o_s_axil_arready) == 1:
+            dut.i_s_axil_arvalid.value = 0
+            return env.edge()
+    raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+
+
+async def offer_write(env, cycle, addr, data):
+    """Drive a write on the pins so that it can be accepted in `cycle`. Returns the cycle of acceptance."""
+    dut = env.dut
+    await env.to_edge(cycle - 1)
+    dut.i_s_axil_awaddr.value = addr
+    dut.i_s_axil_awprot.value = 0
+    dut.i_s_axil_awvalid.value = 1
+    dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
+    dut.i_s_axil_wstrb.value = 0xF
+    dut.i_s_axil_wvalid.value = 1
+    aw_done = w_done = False
+    for _ in range(HANDSHAKE_LIMIT):
+        await RisingEdge(dut.i_clk)
+        if _int(dut.o_s_axil_awready) == 1:
+            aw_done = True
+            dut.i_s_axil_awvalid.value = 0
+        if _int(dut.o_s_axil_wready) == 1:
+            w_done = True
+            dut.i_s_axil_wvalid.value = 0
+        if aw_done and w_done:
+            return env.edge()
+    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+
+
+class Meeting:
+    """An envelope read and a commit offered on the pins `offset` cycles apart (A - R), with their
+    answers as the bank holds give them."""
+
+    def __init__(self, read_addr, channel, group, samples, offset):
+        self.read_addr = read_addr
+        self.channel = channel
+        self.group = group
+        self.samples = samples
+        self.offset = offset
+        self.read_cycle = None
+        self.commit_cycle = None
+        self.read_answer = None
+        self.commit_answer = None
+        self.name = f"channel {channel} group {group}, A - R = {offset}"
+
+    @property
+    def commit_addr(self):
+        return H.ETQ_ENV(self.channel, 8 * self.group + 7)
+
+    def expect(self, holds):
+        """Expected (response, cycle) of the read and of the commit."""
+        read_channel, read_index = env_index(self.read_addr)
+        read_hold = holds.get(read_channel, BankHold())
+        commit_hold = holds.get(self.channel, BankHold())
+        start, end = READ_PLACE
+        read_placed = read_hold.first_free((read_index // 8) % 2, self.read_cycle + start, self.read_cycle + end)
+        # The read goes first where both could be placed on one channel
+        taken = read_placed if read_channel == self.channel else None
+        start, end = COMMIT_PLACE
+        commit_placed = commit_hold.first_free(self.group % 2, self.commit_cycle + start,
+                                               self.commit_cycle + end, taken)
+        if read_placed is None:
+            self.read_answer = (rm.RESP_SLVERR, self.read_cycle + READ_REFUSED)
+        else:
+            self.read_answer = (rm.RESP_OKAY, read_placed + READ_PLACED_ANSWER)
+        if commit_placed is None:
+            self.commit_answer = (rm.RESP_SLVERR, self.commit_cycle + COMMIT_LAST)
+        else:
+            self.commit_answer = (rm.RESP_OKAY, commit_placed + COMMIT_PLACED_ANSWER)
+
+    async def run(self, env, groups, holds):
+        await write_many(env, envelope_writes(self.channel, self.samples[:7], first=8 * self.group))
+
+        # Offer both at the planned distance, then wait out both bounds
+        first = env.edge() + 3
+        read = cocotb.start_soon(offer_read(env, first + max(0, -self.offset), self.read_addr))
+        commit = cocotb.start_soon(offer_write(env, first + max(0, self.offset), self.commit_addr,
+                                               H.ETQ_ENV_SAMPLE(*self.samples[7])))
+        self.read_cycle = await read
+        self.commit_cycle = await commit
+        await env.to_edge(max(self.read_cycle + READ_LAST, self.commit_cycle + COMMIT_LAST) + 3)
+        env.axil.write_if.b_channel.clear()
+        env.axil.read_if.r_channel.clear()
+
+        self.expect(holds)
+        if self.commit_answer[0] == rm.RESP_OKAY:
+            groups.set(self.channel, 8 * self.group, self.samples)
+        env.log.info(f"{self.name}: read {self.read_addr:#07x} accepted in cycle {self.read_cycle}"
+                     f" (word {env.timebase.word(self.read_cycle)}), commit in cycle {self.commit_cycle},"
+                     f" expected answers {self.read_answer} and {self.commit_answer}")
+
+    def check(self, env, watch, groups, failures):
+        """Both answers against the expected ones. Returns the read's record if it was refused."""
+        if self.commit_cycle - self.read_cycle != self.offset:
+            failures.append(f"{self.name}: read accepted in cycle {self.read_cycle} and commit in"
+                            f" {self.commit_cycle}, not at the planned distance")
+        reads = [index for index, r in enumerate(env.reads) if r[0] == self.read_cycle and r[2] == self.read_addr]
+        writes = [index for index, w in enumerate(env.writes) if w[0] == self.commit_cycle and w[1] == self.commit_addr]
+        if len(reads) != 1 or len(writes) != 1:
+            failures.append(f"{self.name}: read or commit not seen on the pins")
+            return None
+        read, write = reads[0], writes[0]
+        if read >= len(watch.read_answers) or write >= len(watch.write_answers):
+            failures.append(f"{self.name}: no RVALID or BVALID rise for the read or the commit")
+            return None
+        _, _, _, data, read_resp = env.reads[read]
+        read_seen = (read_resp, watch.read_answers[read])
+        commit_seen = (env.write_resps[write][1], watch.write_answers[write])
+        env.log.info(f"{self.name}: read answered {read_seen[0]} with {data:#x} in cycle {read_seen[1]}"
+                     f" (R + {read_seen[1] - self.read_cycle}), commit answered {commit_seen[0]} in cycle"
+                     f" {commit_seen[1]} (A + {commit_seen[1] - self.commit_cycle})")
+        if read_seen != self.read_answer:
+            failures.append(f"{self.name}: read answered {read_seen[0]} in cycle {read_seen[1]}, expected"
+                            f" {self.read_answer[0]} in cycle {self.read_answer[1]}")
+        index = env_index(self.read_addr)
+        want = 0 if self.read_answer[0] == rm.RESP_SLVERR else groups.samples.get(index)
+        if read_seen[0] == self.read_answer[0] and want is not None and data != want:
+            failures.append(f"{self.name}: read returned {data:#010x}, expected {want:#010x}")
+        if commit_seen != self.commit_answer:
+            failures.append(f"{self.name}: commit answered {commit_seen[0]} in cycle {commit_seen[1]}, expected"
+                            f" {self.commit_answer[0]} in cycle {self.commit_answer[1]}")
+        return env.reads[read] if read_resp == rm.RESP_SLVERR else None
+
+
+async def read_back(env, groups, channel, group_list, failures):
+    """Read whole groups while idle, when every read is placed, and compare them with the test's copy."""
+    pairs = [(channel, 8 * g + k) for g in group_list for k in range(8)]
+    answers = await read_many(env, [H.ETQ_ENV(channel, k) for channel, k in pairs])
+    wrong = 0
+    for (channel, k), (data, resp) in zip(pairs, answers):
+        want = groups.samples[(channel, k)]
+        if resp != rm.RESP_OKAY or data != want:
+            wrong += 1
+            failures.append(f"channel {channel} sample {k} read back {resp} {data:#010x}, expected OKAY {want:#010x}")
+    env.log.info(f"read back {len(pairs)} samples of channel {channel} groups {group_list}, {wrong} wrong")
+
+
+async def stop_and_idle(env):
+    await write_many(env, [(H.ETQ_CTRL, H.ETQ_CTRL_STOP)])
+    await env.cycles(rm.STOP_DRAIN + 8)
+
+
+async def meeting_runs(env, rng, groups, holds, plans, read_addr, channel, offsets, failures):
+    """One run of channel 0's starts per plan, with the plan's meetings during it and a read-back after."""
+    meetings = []
+    for plan in plans:
+        writes, starts = meet_program(0, offsets)
+        await write_many(env, writes + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+        await env.until_word(MEET_FIRST + 4)
+        hold_run(env, holds.setdefault(0, BankHold()), starts)
+        for offset, group in plan:
+            meeting = Meeting(read_addr, channel, group, smooth_envelope(rng, 8), offset)
+            await meeting.run(env, groups, holds)
+            meetings.append(meeting)
+
+        # Keep every meeting well inside the starts, so that bank 0 stays held throughout
+        last = env.timebase.word(env.cycle)
+        env.log.info(f"meetings of this run done by word {last}, starts end at word {MEET_FIRST + MEET_WORDS}")
+        if last + GROUP_READ_LEAD + 4 >= MEET_FIRST + MEET_WORDS:
+            failures.append(f"meetings ran too close to the end of the starts, to word {last}")
+        await stop_and_idle(env)
+        await read_back(env, groups, channel, sorted({group for _, group in plan}), failures)
+    return meetings
+
+
+async def close_meetings(env, watch, groups, meetings, name, failures):
+    """Check every answer's bounds and each meeting's answers, then give the model every access but the
+    refused reads, and check the ports."""
+    check_bounds(env, watch, failures)
+    refused = [meeting.check(env, watch, groups, failures) for meeting in meetings]
+    env.reads[:] = [r for r in env.reads if r not in refused]
+    env.log.info(f"{name}: {len(meetings)} meetings checked, {len(failures)} failures before the model")
+    for failure in failures:
+        env.log.error(failure)
+    prediction = await check_all(env, name)
+    assert not failures, f"{name}: {len(failures)} failures"
+    return prediction
+
+
+def load_meeting_envelopes(rng, groups, channel_groups):
+    """Envelope writes of whole groups 0 up, waveform 0 of channel 0 and 1, and waveform 1 of each channel
+    over its groups."""
+    writes = []
+    for channel, count in channel_groups:
+        samples = smooth_envelope(rng, 8 * count)
+        groups.set(channel, 0, samples)
+        writes += envelope_writes(channel, samples)
+        writes.append((H.ETQ_WAVE(channel, 0), H.ETQ_WAVE_VALUE(0, MEET_LENGTH)))
+        writes.append((H.ETQ_WAVE(channel, 1), H.ETQ_WAVE_VALUE(0, 8 * count)))
+    return writes
+
+
+class ReadAndCommitAcrossChannelsSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(74)
+        env = self.bench()
+        await env.start()
+        watch = ResponseWatch(env)
+        groups = Groups()
+        holds = {}
+        failures = []
+        # A negative offset puts the commit first
+        plans = [[(0, 4), (1, 9), (2, 14)], [(10, 19), (-1, 24), (-3, 29)]]
+
+        async def steps():
+            await write_many(env, load_meeting_envelopes(rng, groups, [(0, MEET_LENGTH // 8), (1, MEET_GROUPS)]))
+            meetings = await meeting_runs(env, rng, groups, holds, plans, H.ETQ_ENV(0, 3), 1, lambda k: 0,
+                                          failures)
+
+            # Play every group of channel 1, the rewritten ones among them
+            await write_many(env, push_instr(H.ETQ_QUEUE_OF_DRIVE(1), rm.play(8 * MEET_FIRST, 1))
+                             + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(MEET_FIRST + MEET_GROUPS + 4)
+            prediction = await close_meetings(env, watch, groups, meetings, "read_and_commit_across_channels",
+                                              failures)
+            env.log.info(f"across channels: {len(prediction.runs)} runs checked")
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class read_and_commit_across_channels(TopTest):
+    """A read of a bank that playback never leaves waits out its bound and is refused, while a
+    commit to a channel that plays nothing, offered before, with or after it, is placed in its
+    first cycle."""
+
+    sequence = ReadAndCommitAcrossChannelsSequence
+
+
+class ReadAndCommitOneChannelSequence(TopSequence):
+    async def body(self):
+        rng = rng_for(75)
+        env = self.bench()
+        await env.start()
+        watch = ResponseWatch(env)
+        groups = Groups()
+        holds = {}
+        failures = []
+        # Bank 1 groups of channel 0, whose bank 1 is held every other cycle
+        plans = [[(1, 9), (2, 11), (0, 13)], [(-1, 15), (10, 9), (3, 11)]]
+
+        async def steps():
+            await write_many(env, load_meeting_envelopes(rng, groups, [(0, 2 * MEET_LENGTH // 8)]))
+            # Offsets 0 and 3 alternate, so every start on offset 0 also reads group 1
+            meetings = await meeting_runs(env, rng, groups, holds, plans, H.ETQ_ENV(0, 3), 0,
+                                          lambda k: 3 * (k % 2), failures)
+
+            # Meet once more while idle, where both banks are free and the read goes first
+            idle = [Meeting(H.ETQ_ENV(0, 5), 0, 2, smooth_envelope(rng, 8), 1),
+                    Meeting(H.ETQ_ENV(0, 5), 0, 3, smooth_envelope(rng, 8), 1),
+                    Meeting(H.ETQ_ENV(0, 5), 0, 4, smooth_envelope(rng, 8), 2)]
+            for meeting in idle:
+                await meeting.run(env, groups, holds)
+            await read_back(env, groups, 0, [2, 3, 4], failures)
+
+            # Play groups 0 to 15 of channel 0
+            await write_many(env, push_instr(H.ETQ_QUEUE_OF_DRIVE(0), rm.play(8 * MEET_FIRST, 1))
+                             + [(H.ETQ_CTRL, H.ETQ_CTRL_START)])
+            await env.until_word(MEET_FIRST + 2 * MEET_LENGTH // 8 + 4)
+            prediction = await close_meetings(env, watch, groups, meetings + idle, "read_and_commit_one_channel",
+                                              failures)
+            env.log.info(f"one channel: {len(prediction.runs)} runs checked")
+
+        await env.run(steps(), max_cycles=20000)
+
+
+@pyuvm.test()
+class read_and_commit_one_channel(TopTest):
+    """A read of a channel's bank 0, held by starts on every word, is refused while a commit to
+    the channel's bank 1 is placed in the first cycle that bank 1 has free, and the read goes
+    first where both can be placed in one cycle."""
+
+    sequence = ReadAndCommitOneChannelSequence

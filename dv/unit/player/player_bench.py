@@ -172,13 +172,14 @@ class DacSample(uvm_transaction):
 class EnvSample(uvm_transaction):
     """Envelope access port after one edge."""
 
-    def __init__(self, edge, reset_now, reset_before, request, ready, rsp_valid, rdata):
+    def __init__(self, edge, reset_now, reset_before, request, ready, bank_free, rsp_valid, rdata):
         super().__init__("env")
         self.edge = edge
         self.reset_now = reset_now
         self.reset_before = reset_before
         self.request = request
         self.ready = ready
+        self.bank_free = bank_free
         self.rsp_valid = rsp_valid
         self.rdata = rdata
 
@@ -404,7 +405,7 @@ class DacMonitor(uvm_monitor):
 
 class EnvMonitor(uvm_monitor):
     """Publishes the envelope access port after every edge out of reset. Checks that
-    ready and the response are low in reset and known out of it."""
+    ready, the bank state and the response are low in reset and known out of it."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
@@ -422,16 +423,18 @@ class EnvMonitor(uvm_monitor):
             edge = self.clock.edge()
             where = f"edge {edge}" if self.clock.cycle() is None else f"cycle {self.clock.cycle()}"
             if reset.quiet:
-                for name in ("o_env_req_ready", "o_env_rsp_valid"):
+                for name in ("o_env_req_ready", "o_env_bank_free", "o_env_rsp_valid"):
                     value = read_unsigned(getattr(dut, name), name, "reset")
                     assert value == 0, f"{name} is {value:#x} during reset"
             if not reset.out_of_reset:
                 continue
             request = read_unsigned(dut.i_env_req, "i_env_req", where)
             ready = read_unsigned(dut.o_env_req_ready, "o_env_req_ready", where)
+            bank_free = read_unsigned(dut.o_env_bank_free, "o_env_bank_free", where)
             rsp_valid = read_unsigned(dut.o_env_rsp_valid, "o_env_rsp_valid", where)
             rdata = read_unsigned(dut.o_env_rsp_rdata, "o_env_rsp_rdata", where) if rsp_valid else None
-            self.ap.write(EnvSample(edge, reset.now, reset.before, request, ready, rsp_valid, rdata))
+            self.ap.write(EnvSample(edge, reset.now, reset.before, request, ready, bank_free, rsp_valid,
+                                    rdata))
 
 
 # Agents

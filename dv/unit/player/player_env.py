@@ -172,8 +172,8 @@ class DacBoard(uvm_subscriber):
 
 
 class EnvBoard(uvm_subscriber):
-    """Keeps what the envelope access port shows: accepted accesses, read responses
-    and ready without a request."""
+    """Keeps what the envelope access port shows: accepted accesses, read responses,
+    ready without a request and grants that differ from the reported bank state."""
 
     def build_phase(self):
         self.clock = ConfigDB().get(self, "", "CLOCK")
@@ -186,11 +186,16 @@ class EnvBoard(uvm_subscriber):
         self.responses = []
         self.early_responses = []
         self.stray_ready = []
+        self.grant_mismatch = []
 
     def write(self, sample):
         cycle = self.clock.cycle()
         in_plan = cycle is not None and self.length is not None and 0 <= cycle < self.length
         valid = sample.request >> ENV_VALID_BIT & 1
+        # A request is granted exactly when its bank is reported free
+        bank = sample.request >> ENV_ADDR_BIT & 1
+        if valid and sample.ready != (sample.bank_free >> bank & 1) and in_plan:
+            self.grant_mismatch.append(cycle)
         if valid and sample.ready:
             access = (bool(sample.request >> ENV_WRITE_BIT & 1), sample.request >> ENV_ADDR_BIT & 0x1FF,
                       unpack_env_word(sample.request & ENV_DATA_MASK))
@@ -397,6 +402,9 @@ class PlayerScoreboard(uvm_scoreboard):
             problems.append(f"read latency not fixed: {sorted(latencies.items())}")
         if plan.all_placed and sum(withdrawn.values()):
             problems.append(f"{sum(withdrawn.values())} accesses withdrawn after {ENV_WAIT} cycles, none expected")
+        if board.grant_mismatch:
+            problems.append(f"o_env_req_ready differs from o_env_bank_free in {len(board.grant_mismatch)}"
+                            f" cycles, first {board.grant_mismatch[0]}")
         if board.stray_ready:
             problems.append(f"o_env_req_ready high without a request in {len(board.stray_ready)} cycles,"
                             f" first {board.stray_ready[0]}")

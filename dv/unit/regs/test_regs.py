@@ -55,6 +55,7 @@ UNIT_INPUTS = [
     "i_queue_full",
     "i_queue_level",
     "i_env_req_ready",
+    "i_env_bank_free",
     "i_env_rsp_valid",
     "i_env_rsp_rdata",
     "i_late",
