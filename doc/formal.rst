@@ -410,8 +410,9 @@ free symbolic result that the array gives the controller.
        counts, records to the ancillas only
      - A reference round buffer, which keeps the oldest incomplete round and
        each ancilla's first missing round, judges every record by the rules of
-       the specification. ROUNDS steps by one exactly when the reference
-       completes a round or at a timeout fill, never past N_ROUNDS. The
+       the specification. ROUNDS advances exactly by the rounds that the
+       reference completes in a cycle, up to four, or by one at a timeout
+       fill, never past N_ROUNDS. The
        STALE, EARLY, DUPLICATE and MISSING counts of each cycle equal the
        reference's, so every record taken is placed, ignored or counted
        exactly once, and every aborted, lost or timed-out bit counts MISSING
@@ -513,7 +514,10 @@ full record width. The contracts that the proofs assume are asserted there,
 including the settling bound of the real array. The round checker stops
 comparing ROUNDS, fills and counts with its reference once BACKLOG is raised,
 because the design freezes the rounds in the cycle before and the session
-ends there. The closure tests check those counts against the model.
+ends there. ROUNDS may fall short of the reference in the cycle before, when
+rounds after the one that found a FIFO full did not complete, and the checker
+then asserts that BACKLOG follows. The closure tests check those counts
+against the model.
 
 The decoder proofs leave out the defect bits of each detector row and each
 commit's flips (the testbench's model checks both), the moment of a timeout

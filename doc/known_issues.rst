@@ -195,7 +195,11 @@ Weaknesses
        its stimulus twice around a reset and checks the second run against
        the model with BACKLOG placed where the first run had it, so a FIFO
        that fills a little early or late is not caught, only one that fills
-       before ``2D`` rows were pushed.
+       before ``2D`` rows were pushed. No test or proof finds a FIFO full in a
+       cycle in which several rounds complete, where the rounds after the one
+       that finds it full must not complete. The round proofs cannot reach
+       BACKLOG at their sizes, and that case was seen only in a proof at more
+       rounds that is not part of ``make formal``.
    * - Decode engine status ports
      - The engine bench was written before the engine's control ports were
        described in the microarchitecture guide. It checks ``o_busy`` high

@@ -337,27 +337,40 @@ to ``2^(SRC_IDX_W + SLOT_IDX_W)`` entries, so the map's ``{SOURCE, SLOT}``
 indexes it directly, and the second stage is the registered per-qubit
 selection. The third stage registers the offset.
 
-``etq_dec_rounds`` classifies each ancilla record twice in its first stage,
-against ``R0`` and against ``R0 + 1``, with 15-bit compares on registered
-``R0`` and rounds-left values. The second stage picks the answer by whether
-``R0`` advanced in the cycle before, then in one cycle places the record or
-counts it, fills the missing earlier rounds, starts the timers, applies a
-timeout fill to ``R0`` and completes ``R0``. Position 0 of the four round
-slots always holds ``R0``, and the slots shift down on each completion. The
-all-ancillas-in AND of ``R0`` is formed from registered arrival bits for both
-possible ``R0`` values, because a registered AND would let ``R0`` lag the
-completing record by two cycles and misjudge a resend. Each timer's compare is
-registered as an expired flag. Records that the intake took in a session are
-processed even after STOP. BACKLOG instead freezes the assembly in the cycle
-that finds a FIFO full and keeps it frozen until START. No round completes, no
-row is pushed and no timeout fills from that cycle on, and the events of later
-records are masked before the counts. The full check gates the completion
-directly, because a round a cycle would otherwise complete several more rounds
-before the stop reaches the intake. It is formed from registered FIFO levels
-and the registered completed round, so it arrives ahead of the all-in AND. The
-data row (``etq_dec_data``) has its own timer
-and a registered all-bits-in AND. Event bits are summed by ``etq_dec_count``
-in a two-stage grouped tree.
+``etq_dec_rounds`` classifies each ancilla record once in its first stage,
+against the registered ``R0`` and rounds-left values with 15-bit compares. It
+registers the record's kind with its distance from ``R0`` when that is 0 to 7,
+and a flag when the distance is ``2^15`` to ``2^15 + 3``, because such a record
+reads as a round far ahead instead of far behind once ``R0`` has passed it.
+``R0`` can advance by up to four rounds between the two stages, so the second
+stage takes the registered advance off the distance to find the record's kind
+and slot. In the same cycle it places the record or counts it, fills the
+missing earlier rounds, starts the timers, applies a timeout fill to ``R0``
+and completes every leading round that is full. Position 0 of the four round
+slots always holds ``R0``, and the slots shift down by the number of rounds
+completed. The all-ancillas-in AND of each slot is formed from registered
+arrival bits and distances for each of the five possible advances, and the
+advance of the cycle before selects among them. A registered AND would let
+``R0`` lag the completing record and misjudge the records of the next cycles.
+A timeout fill completes ``R0`` alone, because the ancillas it fills have no
+bits in later rounds. Each timer's compare is registered as an expired flag.
+
+The rounds completed in a cycle give their rows in the next cycle, in round
+order, and each FIFO takes up to four rows a cycle. Records that the intake
+took in a session are processed even after STOP. BACKLOG instead freezes the
+assembly in the cycle that finds a FIFO full and keeps it frozen until START.
+In that cycle the rows of the full round are dropped and those of the rounds
+completed before it are pushed. No round completes, no timeout fills and no
+later row is pushed from that cycle on, and the events of later records are
+masked before the counts. The full check gates the completion directly,
+because a round a cycle would otherwise complete several more rounds before
+the stop reaches the intake. A round completes only while the rows of the
+rounds before it in its cycle fit into the FIFOs as they will stand in the next
+cycle, so the first round to find a FIFO full is the last to complete. This
+check is formed from registered FIFO levels and the registered completed
+rounds, so it arrives ahead of the all-in AND. The data row (``etq_dec_data``)
+has its own timer and a registered all-bits-in AND. Event bits are summed by
+``etq_dec_count`` in a two-stage grouped tree.
 
 A record transferred in cycle ``h`` is placed in ``h + 4``, its completed row
 enters the FIFO in ``h + 5`` and is valid at the engine in ``h + 6``. The final

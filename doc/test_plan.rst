@@ -117,6 +117,10 @@ model has checks of its own that take their expected values from elsewhere.
        slots, the session number wrap, register writes whose address and
        data arrive in different cycles
      - ``dec_closure_*`` (``dv/dec/closure/README.rst``)
+   * - One record that completes several rounds at once, followed one to
+       twelve cycles later by a record three rounds ahead, by repeated
+       records of the completed rounds, and by a round timeout
+     - ``dec_rounds_together_*`` (``dv/dec/rounds/README.rst``)
    * - A sequencer's real result stream
      - ``dec_system_small``
    * - Throughput and latency targets

@@ -39,6 +39,7 @@ module etq_dec_rounds_rules
   // Cycles of a ready FIFO output after which every owed row has left
   localparam int DRAIN_CYCLES = 2 * D + 2;
   localparam int QUIET_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int STEP_W = $clog2(ROUND_SLOTS + 1);
 
   typedef logic signed [ROUND_SPAN-1:0] round_t;
 
@@ -71,7 +72,7 @@ module etq_dec_rounds_rules
   round_t  [      N_ANC-1:0]                 next_now;
   round_t  [      N_ANC-1:0]                 next_upd;
   logic                                      round_fill;
-  logic                                      complete;
+  logic    [     STEP_W-1:0]                 complete;
   logic    [    EVENT_W-1:0]                 fill_missing;
 
   // Reference data row
@@ -103,11 +104,13 @@ module etq_dec_rounds_rules
   logic                                      final_seen_r;
   logic                                      backlog_seen_r;
   logic                                      frozen;
-  logic                                      complete_r;
-  logic                                      completed;
-  round_t                                    completed_round;
+  logic    [     STEP_W-1:0]                 complete_r;
+  logic    [     STEP_W-1:0]                 completed;
+  round_t                                    completed_first;
   logic    [    QUIET_W-1:0]                 quiet_r;
   logic                                      running_r;
+  logic                                      rounds_short;
+  logic                                      rounds_short_r;
 
   // Drop the records of the first cycles of a session, as the intake marks them
   always_ff @(posedge i_clk) begin
@@ -171,11 +174,12 @@ module etq_dec_rounds_rules
     end
   end
 
-  // Judge each ancilla record by the round nearest to R0
+  // Judge each ancilla record by the round nearest to R0, every record of the cycle against
+  // the rounds as they stood before it, then complete the leading rounds that are full
   always_comb begin
     anc_events = '0;
     next_upd   = next_now;
-    complete   = 1'b1;
+    complete   = '0;
     for (int a = 0; a < N_ANC; a++) begin
       round_t round;
       logic   counted_record;
@@ -194,7 +198,14 @@ module etq_dec_rounds_rules
           next_upd[a] = round + 1'b1;
         end
       end
-      if (next_upd[a] <= r0) complete = 1'b0;
+    end
+    for (int k = 0; k < ROUND_SLOTS; k++) begin
+      logic full;
+      full = 1'b1;
+      for (int a = 0; a < N_ANC; a++) begin
+        if (next_upd[a] <= r0 + round_t'(k)) full = 1'b0;
+      end
+      if (full && complete == STEP_W'(k)) complete = STEP_W'(k + 1);
     end
   end
 
@@ -234,7 +245,7 @@ module etq_dec_rounds_rules
       timed_out_r   <= 1'b0;
       all_in_r      <= 1'b0;
       all_in_prev_r <= 1'b0;
-      complete_r    <= 1'b0;
+      complete_r    <= '0;
     end else begin
       r0_r          <= r0 + round_t'(complete);
       next_r        <= next_upd;
@@ -246,9 +257,9 @@ module etq_dec_rounds_rules
     end
   end
 
-  // A round left the buffer in the last cycle, completed or filled
-  assign completed = complete_r || round_fill;
-  assign completed_round = complete_r ? r0_r - 1'b1 : r0_r;
+  // Rounds that left the buffer in the last cycle, completed or filled
+  assign completed = round_fill ? STEP_W'(1) : complete_r;
+  assign completed_first = round_fill ? r0_r : r0_r - round_t'(complete_r);
 
   // Count the events as the unit does, fills a cycle after the records
   always_ff @(posedge i_clk) begin
@@ -278,7 +289,9 @@ module etq_dec_rounds_rules
       backlog_seen_r <= 1'b0;
     end else begin
       for (int t = 0; t < N_TYPES; t++) begin
-        if (completed && (basis_r == 1'(t) || completed_round != 0)) owed_r[t] <= owed_r[t] + 1'b1;
+        if (basis_r == 1'(t) || completed_first != 0)
+          owed_r[t] <= owed_r[t] + ROUND_SPAN'(completed);
+        else if (completed != '0) owed_r[t] <= owed_r[t] + ROUND_SPAN'(completed) - 1'b1;
         if (i_row_valid[t] && i_row_ready[t]) begin
           popped_r[t] <= popped_r[t] + 1'b1;
           if (i_row_last[t]) popped_last_r[t] <= 1'b1;
@@ -290,7 +303,7 @@ module etq_dec_rounds_rules
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || completed || i_row_ready != '1) quiet_r <= '0;
+    if (!i_rst_n || completed != '0 || i_row_ready != '1) quiet_r <= '0;
     else if (quiet_r != '1) quiet_r <= quiet_r + 1'b1;
   end
 
@@ -298,10 +311,22 @@ module etq_dec_rounds_rules
   // in the cycle before it is raised and ends the session
   assign frozen = i_backlog || backlog_seen_r;
 
+  // Rounds after the one that finds a FIFO full do not complete in its cycle, so ROUNDS falls
+  // short of the reference there, and BACKLOG follows in the next cycle
+  assign rounds_short = round_t'(i_rounds_done) < r0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_session_start) rounds_short_r <= 1'b0;
+    else rounds_short_r <= rounds_short && !frozen;
+  end
+
   // Rounds complete in order, each exactly once, when the reference completes them
   a_rounds_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
-      frozen || i_rounds_done == ROUND_W'(r0_r) || round_fill);
+      frozen || i_rounds_done == ROUND_W'(r0_r) || round_fill || rounds_short);
+  a_rounds_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
+      !rounds_short_r || frozen);
   a_fill_timeout :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_session_start)
       frozen || !round_fill || (timeout_on_r && running_r && fill_missing != '0 && i_timeout));
@@ -346,9 +371,12 @@ module etq_dec_rounds_rules
   end
 
 `ifdef FORMAL
-  // Reach a round completed by its records and one filled at its timeout
+  // Reach a round completed by its records, several completed in one cycle and one filled
+  // at its timeout
   c_round :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) complete_r && r0_r == 2);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) complete_r != '0 && r0_r == 2);
+  c_rounds_at_once :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) complete_r > STEP_W'(1));
   c_fill :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) round_fill);
 `endif

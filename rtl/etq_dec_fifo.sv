@@ -3,24 +3,26 @@
 module etq_dec_fifo #(
     parameter  int WIDTH   = 8,
     parameter  int DEPTH   = 4,
-    localparam int LEVEL_W = $clog2(DEPTH + 1)
+    parameter  int IN_ROWS = 1,
+    localparam int LEVEL_W = $clog2(DEPTH + 1),
+    localparam int COUNT_W = $clog2(IN_ROWS + 1)
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_clear,
-    input  logic               i_in_valid,
-    output logic               o_in_ready,
-    input  logic [  WIDTH-1:0] i_in_data,
-    output logic               o_out_valid,
-    input  logic               i_out_ready,
-    output logic [  WIDTH-1:0] o_out_data,
-    output logic [LEVEL_W-1:0] o_level
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_clear,
+    input  logic [COUNT_W-1:0]            i_in_count,
+    input  logic [IN_ROWS-1:0][WIDTH-1:0] i_in_data,
+    output logic                          o_out_valid,
+    input  logic                          i_out_ready,
+    output logic [  WIDTH-1:0]            o_out_data,
+    output logic [LEVEL_W-1:0]            o_level
 );
 
   localparam int PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
 
   // Step a pointer around the cells
-  function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] pointer, input logic step);
+  function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] pointer,
+                                               input logic [COUNT_W-1:0] step);
     logic [PTR_W:0] sum;
     sum = (PTR_W + 1)'(pointer) + (PTR_W + 1)'(step);
     if (sum >= (PTR_W + 1)'(DEPTH)) sum = sum - (PTR_W + 1)'(DEPTH);
@@ -32,18 +34,22 @@ module etq_dec_fifo #(
   logic [   PTR_W-1:0]            tail_r;
   logic [ LEVEL_W-1:0]            level_r;
   logic [2**PTR_W-1:0][WIDTH-1:0] cell_all;
-  logic                           push;
   logic                           pop;
 
-  assign o_in_ready = level_r != LEVEL_W'(DEPTH);
   assign o_out_valid = level_r != '0;
-  assign push = i_in_valid && o_in_ready;
   assign pop = o_out_valid && i_out_ready;
 
-  // Write the cell at the tail
+  // Write the rows in order from the tail. The writer offers only rows that fit.
   for (genvar c = 0; c < DEPTH; c++) begin : g_cell
+    logic [PTR_W:0] ahead;
+
+    assign ahead = (PTR_W + 1)'(c) >= (PTR_W + 1)'(tail_r) ?
+        (PTR_W + 1)'(c) - (PTR_W + 1)'(tail_r) : (PTR_W + 1)'(c + DEPTH) - (PTR_W + 1)'(tail_r);
+
     always_ff @(posedge i_clk) begin
-      if (push && tail_r == PTR_W'(c)) cell_r[c] <= i_in_data;
+      for (int i = 0; i < IN_ROWS; i++) begin
+        if (ahead == (PTR_W + 1)'(i) && i_in_count > COUNT_W'(i)) cell_r[c] <= i_in_data[i];
+      end
     end
   end
 
@@ -54,9 +60,9 @@ module etq_dec_fifo #(
       tail_r  <= '0;
       level_r <= '0;
     end else begin
-      head_r  <= advance(head_r, pop);
-      tail_r  <= advance(tail_r, push);
-      level_r <= level_r + LEVEL_W'(push) - LEVEL_W'(pop);
+      head_r  <= advance(head_r, COUNT_W'(pop));
+      tail_r  <= advance(tail_r, i_in_count);
+      level_r <= level_r + LEVEL_W'(i_in_count) - LEVEL_W'(pop);
     end
   end
 
@@ -72,6 +78,10 @@ module etq_dec_fifo #(
   // Occupancy
   a_level_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(level_r) <= DEPTH);
+
+  a_in_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(i_in_count) <= DEPTH - int'(level_r));
 
   a_pointers_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

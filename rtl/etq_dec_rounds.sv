@@ -48,6 +48,9 @@ module etq_dec_rounds
   localparam int FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int MISSING_W = 3;
   localparam int N_EVENTS = N_ANC + N_DATA;
+  localparam int STEP_W = $clog2(ROUND_SLOTS + 1);
+  localparam int REACH = 2 * ROUND_SLOTS;
+  localparam int DIST_W = $clog2(REACH);
 
   // Record of an ancilla against one value of the oldest incomplete round
   typedef enum logic [1:0] {
@@ -61,6 +64,17 @@ module etq_dec_rounds
     kind_e            kind;
     logic [POS_W-1:0] pos;
   } class_t;
+
+  // Record of an ancilla as registered, for every advance that R0 can make before placement.
+  // A distance of 0 to 7 covers the four slots after an advance of up to four. A distance
+  // of 2^15 + i reads as 2^15 - i rounds back until R0 passes i, then as round R0 + 2^15 + i.
+  typedef struct packed {
+    kind_e             kind;
+    logic              in_reach;
+    logic [DIST_W-1:0] distance;
+    logic              wrap;
+    logic              wrap_ignore;
+  } record_class_t;
 
   // Judge a record by its distance from the oldest incomplete round. The round number is
   // R0 + delta, so it is negative exactly when R0 is below 2^15 and the offset lies in
@@ -84,6 +98,30 @@ module etq_dec_rounds
     return result;
   endfunction
 
+  // Judge a registered record for the advance of the cycle before
+  function automatic class_t judge(input record_class_t record, input logic [STEP_W-1:0] step);
+    logic   [DIST_W:0] rel;
+    class_t            result;
+    rel        = {1'b0, record.distance} - (DIST_W + 1)'(step);
+    result.pos = rel[POS_W-1:0];
+    if (record.in_reach) begin
+      if (rel[DIST_W]) result.kind = KIND_STALE;
+      else if (rel[DIST_W-1:POS_W] != '0) result.kind = KIND_EARLY;
+      else result.kind = KIND_WINDOW;
+    end else if (record.wrap && step > STEP_W'(record.distance[POS_W-1:0])) begin
+      result.kind = record.wrap_ignore ? KIND_IGNORE : KIND_EARLY;
+    end else begin
+      result.kind = record.kind;
+    end
+    return result;
+  endfunction
+
+  // Tell whether a record reaches a slot after an advance, which places or fills its bit there
+  function automatic logic reaches(input logic in_reach, input logic [DIST_W-1:0] distance,
+                                   input int step, input int slot);
+    return in_reach && int'(distance) >= step + slot && int'(distance) <= step + LAST_POS;
+  endfunction
+
   // Stabilizer supports of both types, for the final row
   typedef logic [N_STAB-1:0][N_DATA-1:0] supports_t;
 
@@ -97,91 +135,113 @@ module etq_dec_rounds
   localparam supports_t SUPPORT_Z = supports(TYPE_Z);
 
   // Session settings
-  logic   [                1:0]                      opening_r;
-  logic                                              fresh;
-  logic                                              bounded_r;
-  logic                                              single_r;
-  logic                                              timeout_on_r;
-  logic   [ROUND_TIMEOUT_W-1:0]                      timeout_r;
+  logic          [                1:0]                                 opening_r;
+  logic                                                                fresh;
+  logic                                                                bounded_r;
+  logic                                                                basis_r;
+  logic                                                                single_r;
+  logic                                                                timeout_on_r;
+  logic          [ROUND_TIMEOUT_W-1:0]                                 timeout_r;
 
   // Oldest incomplete round and the rounds in assembly, position 0 holding R0
-  logic   [        ROUND_W-1:0]                      r0_r;
-  logic   [        ROUND_W-1:0]                      r0_inc_r;
-  logic   [        ROUND_W-1:0]                      remaining_r;
-  logic   [        ROUND_W-1:0]                      remaining_dec_r;
-  logic                                              first_r;
-  logic                                              advanced_r;
-  logic   [    ROUND_SLOTS-1:0][          N_ANC-1:0] have_r;
-  logic   [    ROUND_SLOTS-1:0][          N_ANC-1:0] bits_r;
-  logic   [          N_ANC-1:0]                      prev_r;
-  logic   [    ROUND_SLOTS-1:0]                      started_r;
-  logic   [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0] timer_r;
-  logic   [    ROUND_SLOTS-1:0]                      expired_r;
+  logic          [        ROUND_W-1:0]                                 r0_r;
+  logic          [        ROUND_W-1:0]                                 remaining_r;
+  logic                                                                first_r;
+  logic          [         STEP_W-1:0]                                 advanced_r;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            have_r;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            bits_r;
+  logic          [          N_ANC-1:0]                                 prev_r;
+  logic          [    ROUND_SLOTS-1:0]                                 started_r;
+  logic          [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0]            timer_r;
+  logic          [    ROUND_SLOTS-1:0]                                 expired_r;
+  logic          [    ROUND_SLOTS-1:0]                                 wrap_past_last;
+  logic          [      ROUND_SLOTS:1][        ROUND_W-1:0]            r0_step;
+  logic          [      ROUND_SLOTS:1][        ROUND_W-1:0]            remaining_step;
+  logic          [      ROUND_SLOTS:1]                                 last_step;
 
   // Classified records
-  class_t [          N_ANC-1:0][                1:0] class_r;
-  logic   [          N_ANC-1:0]                      state_r;
-  logic   [          N_ANC-1:0]                      aborted_r;
+  record_class_t [          N_ANC-1:0]                                 class_r;
+  logic          [          N_ANC-1:0]                                 state_r;
+  logic          [          N_ANC-1:0]                                 aborted_r;
 
   // Placement
-  logic   [          N_ANC-1:0]                      place;
-  logic   [          N_ANC-1:0]                      stale;
-  logic   [          N_ANC-1:0]                      early;
-  logic   [          N_ANC-1:0]                      duplicate;
-  logic   [          N_ANC-1:0][      MISSING_W-1:0] missing;
-  logic   [    ROUND_SLOTS-1:0][          N_ANC-1:0] reach;
-  logic   [    ROUND_SLOTS-1:0][          N_ANC-1:0] have_upd;
-  logic   [    ROUND_SLOTS-1:0][          N_ANC-1:0] bits_upd;
-  logic   [          N_ANC-1:0]                      fill;
-  logic   [          N_ANC-1:0]                      completed;
-  logic   [    ROUND_SLOTS-1:0]                      start;
-  logic                                              expire;
-  logic   [          N_ANC-1:0][                1:0] window;
-  logic   [                1:0]                      all_in;
-  logic                                              advance;
-  logic                                              rounds_over;
+  logic          [          N_ANC-1:0]                                 place;
+  logic          [          N_ANC-1:0]                                 stale;
+  logic          [          N_ANC-1:0]                                 early;
+  logic          [          N_ANC-1:0]                                 duplicate;
+  logic          [          N_ANC-1:0][      MISSING_W-1:0]            missing;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            reach;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            have_upd;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            bits_upd;
+  logic          [          N_ANC-1:0]                                 fill;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            completed;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            defects;
+  logic          [    ROUND_SLOTS-1:0]                                 start;
+  logic          [    ROUND_SLOTS-1:0]                                 began;
+  logic          [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0]            timer_upd;
+  logic          [    ROUND_SLOTS-1:0]                                 expired_upd;
+  logic                                                                expire;
+  logic          [      ROUND_SLOTS:0][    ROUND_SLOTS-1:0]            full_after;
+  logic          [    ROUND_SLOTS-1:0]                                 full;
+  logic          [    ROUND_SLOTS-1:1]                                 room;
+  logic          [    ROUND_SLOTS-1:0]                                 advancing;
+  logic          [         STEP_W-1:0]                                 advance;
+  logic                                                                rounds_over;
 
-  // Completed round and rows
-  logic                                              comp_valid_r;
-  logic   [          N_ANC-1:0]                      comp_defects_r;
-  logic                                              comp_first_r;
-  logic                                              comp_last_r;
-  logic                                              final_sent_r;
-  logic                                              final_due;
-  logic   [         N_STAB-1:0]                      final_defects;
-  logic   [        N_TYPES-1:0]                      push_want;
-  logic   [        N_TYPES-1:0]                      push;
-  logic   [        N_TYPES-1:0]                      fifo_ready;
-  logic   [        N_TYPES-1:0][          ROW_W-1:0] push_row;
-  logic   [        N_TYPES-1:0][          ROW_W-1:0] pop_row;
-  logic                                              blocked;
-  logic                                              backlog_r;
-  logic                                              halt;
-  logic                                              halted_r;
-  logic                                              round_fill_r;
+  // Next state of the rounds in assembly
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            have_nxt;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            bits_nxt;
+  logic          [    ROUND_SLOTS-1:0]                                 started_nxt;
+  logic          [    ROUND_SLOTS-1:0][ROUND_TIMEOUT_W-1:0]            timer_nxt;
+  logic          [    ROUND_SLOTS-1:0]                                 expired_nxt;
+
+  // Completed rounds and rows
+  logic          [         STEP_W-1:0]                                 comp_count_r;
+  logic          [    ROUND_SLOTS-1:0][          N_ANC-1:0]            comp_defects_r;
+  logic                                                                comp_first_r;
+  logic                                                                comp_last_r;
+  logic                                                                final_sent_r;
+  logic                                                                final_due;
+  logic          [         N_STAB-1:0]                                 final_defects;
+  logic          [        N_TYPES-1:0][         STEP_W-1:0]            comp_rows;
+  logic          [        N_TYPES-1:0][         STEP_W-1:0]            rows_want;
+  logic          [        N_TYPES-1:0]                                 last_row_want;
+  logic          [        N_TYPES-1:0]                                 type_blocked;
+  logic          [        N_TYPES-1:0][         STEP_W-1:0]            push_count;
+  logic          [        N_TYPES-1:0][    ROUND_SLOTS-1:0][ROW_W-1:0] push_rows;
+  logic          [        N_TYPES-1:0][          ROW_W-1:0]            pop_row;
+  logic          [        N_TYPES-1:0][   FIFO_LEVEL_W-1:0]            fifo_level;
+  logic          [        N_TYPES-1:0][   FIFO_LEVEL_W-1:0]            fifo_free;
+  logic                                                                blocked;
+  logic                                                                backlog_r;
+  logic                                                                halt;
+  logic                                                                halted_r;
+  logic                                                                round_fill_r;
 
   // Data buffer and events
-  logic                                              data_timeout;
-  logic   [         N_DATA-1:0]                      data_stale;
-  logic   [         N_DATA-1:0]                      data_duplicate;
-  logic   [         N_DATA-1:0]                      data_missing;
-  logic   [          N_ANC-1:0]                      stale_r;
-  logic   [          N_ANC-1:0]                      early_r;
-  logic   [          N_ANC-1:0]                      duplicate_r;
-  logic   [          N_ANC-1:0][      MISSING_W-1:0] missing_r;
-  logic   [       N_EVENTS-1:0]                      stale_events;
-  logic   [       N_EVENTS-1:0]                      duplicate_events;
-  logic   [       N_EVENTS-1:0][      MISSING_W-1:0] missing_events;
+  logic                                                                data_timeout;
+  logic          [         N_DATA-1:0]                                 data_stale;
+  logic          [         N_DATA-1:0]                                 data_duplicate;
+  logic          [         N_DATA-1:0]                                 data_missing;
+  logic          [          N_ANC-1:0]                                 stale_r;
+  logic          [          N_ANC-1:0]                                 early_r;
+  logic          [          N_ANC-1:0]                                 duplicate_r;
+  logic          [          N_ANC-1:0][      MISSING_W-1:0]            missing_r;
+  logic          [       N_EVENTS-1:0]                                 stale_events;
+  logic          [       N_EVENTS-1:0]                                 duplicate_events;
+  logic          [       N_EVENTS-1:0][      MISSING_W-1:0]            missing_events;
 
   // Latch the session settings
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bounded_r    <= 1'b0;
+      basis_r      <= 1'b0;
       single_r     <= 1'b0;
       timeout_on_r <= 1'b0;
       timeout_r    <= '0;
     end else if (i_session_start) begin
       bounded_r    <= i_n_rounds != '0;
+      basis_r      <= i_basis;
       single_r     <= i_n_rounds == ROUND_W'(1);
       timeout_on_r <= i_round_timeout != '0;
       timeout_r    <= i_round_timeout;
@@ -197,15 +257,29 @@ module etq_dec_rounds
 
   assign fresh = !i_session_start && opening_r == '0 && !halted_r;
 
-  // Classify each ancilla record for R0 as it is and for R0 one higher. The oldest round
-  // advances at most once a cycle, so the next stage picks the right one by the advance.
+  // Flag the far reading of each wrapped distance that lies past the last round
+  for (genvar i = 0; i < ROUND_SLOTS; i++) begin : g_wrap
+    assign wrap_past_last[i] = bounded_r && remaining_r <= ROUND_W'(2 ** (SEQ_W - 1) + i);
+  end
+
+  // Classify each ancilla record against R0 as it is, and keep its distance for an advance.
+  // R0 can move by up to four rounds before the placement, which then adjusts the class.
   for (genvar a = 0; a < N_ANC; a++) begin : g_classify
+    class_t             now;
+    logic   [SEQ_W-1:0] delta;
+
+    assign now   = classify(i_qubit_offset[N_DATA+a], r0_r, remaining_r, bounded_r);
+    assign delta = i_qubit_offset[N_DATA+a] - r0_r[SEQ_W-1:0];
+
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) class_r[a] <= '0;
-      else if (!i_qubit_valid[N_DATA+a] || !fresh) class_r[a] <= '0;
-      else begin
-        class_r[a][0] <= classify(i_qubit_offset[N_DATA+a], r0_r, remaining_r, bounded_r);
-        class_r[a][1] <= classify(i_qubit_offset[N_DATA+a], r0_inc_r, remaining_dec_r, bounded_r);
+      if (!i_rst_n || !i_qubit_valid[N_DATA+a] || !fresh) begin
+        class_r[a] <= '0;
+      end else begin
+        class_r[a].kind        <= now.kind;
+        class_r[a].in_reach    <= now.kind != KIND_IGNORE && delta < SEQ_W'(REACH);
+        class_r[a].distance    <= {delta[DIST_W-1:POS_W], now.pos};
+        class_r[a].wrap        <= delta[SEQ_W-1:POS_W] == {1'b1, (SEQ_W - POS_W - 1)'(0)};
+        class_r[a].wrap_ignore <= wrap_past_last[delta[POS_W-1:0]];
       end
     end
   end
@@ -221,7 +295,7 @@ module etq_dec_rounds
       class_t cls;
       logic   in_window;
       logic   chain;
-      cls = advanced_r ? class_r[a][1] : class_r[a][0];
+      cls = judge(class_r[a], advanced_r);
       in_window = cls.kind == KIND_WINDOW;
       stale[a] = cls.kind == KIND_STALE;
       early[a] = cls.kind == KIND_EARLY;
@@ -246,104 +320,161 @@ module etq_dec_rounds
     end
   end
 
-  // Start the timers of the rounds up to the latest placed
-  for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_start
-    assign start[j] = |reach[j];
-  end
-
-  // Complete R0 in the cycle its last bit is placed, or fill it at its timeout. The next
-  // records are then judged against the new R0, so the AND is not registered. An ancilla's
-  // bits are in for a prefix of the rounds, so any record placed fills R0, and the AND is
-  // formed for both values of R0 ahead of the advance. Each timer keeps its expiry in a
-  // register of its own, set as it steps from one to zero, to keep the compare off this path.
-  for (genvar a = 0; a < N_ANC; a++) begin : g_window
-    assign window[a][0] = class_r[a][0].kind == KIND_WINDOW;
-    assign window[a][1] = class_r[a][1].kind == KIND_WINDOW;
-  end
-
-  for (genvar h = 0; h < 2; h++) begin : g_all_in
-    logic [N_ANC-1:0] in_r0;
-    for (genvar a = 0; a < N_ANC; a++) begin : g_ancilla
-      assign in_r0[a] = have_r[0][a] || window[a][h];
+  // Start the timers of the rounds up to the latest placed, and step the others
+  always_comb begin
+    for (int j = 0; j < ROUND_SLOTS; j++) begin
+      start[j] = |reach[j];
+      began[j] = started_r[j] || start[j];
+      expired_upd[j] = started_r[j] && (expired_r[j] || timer_r[j] == ROUND_TIMEOUT_W'(1));
+      if (start[j] && !started_r[j]) timer_upd[j] = timeout_r;
+      else if (started_r[j] && !expired_r[j]) timer_upd[j] = timer_r[j] - 1'b1;
+      else timer_upd[j] = timer_r[j];
     end
-    assign all_in[h] = &in_r0;
   end
 
-  // Fill nothing in the first cycle of a session, whose timers are still the last session's
-  assign expire = i_running && !i_session_start && timeout_on_r && expired_r[0] && !halt;
-  assign advance = ((advanced_r ? all_in[1] : all_in[0]) || expire) && !halt;
-  assign fill = {N_ANC{expire}} & ~have_upd[0];
-  assign completed = (bits_upd[0] & ~fill) | (prev_r & fill);
-  assign rounds_over = advance && bounded_r && remaining_r == ROUND_W'(1);
-
-  // Move the rounds down by one position on each completion
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_session_start) begin
-      r0_r            <= '0;
-      r0_inc_r        <= ROUND_W'(1);
-      remaining_r     <= i_rst_n ? i_n_rounds : '0;
-      remaining_dec_r <= i_n_rounds - 1'b1;
-      first_r         <= 1'b1;
-      advanced_r      <= 1'b0;
-      have_r          <= '0;
-      bits_r          <= '0;
-      prev_r          <= '0;
-      started_r       <= '0;
-      timer_r         <= '0;
-      expired_r       <= '0;
-    end else begin
-      advanced_r <= advance;
-      if (advance) begin
-        r0_r            <= r0_inc_r;
-        r0_inc_r        <= r0_inc_r + 1'b1;
-        remaining_r     <= remaining_dec_r;
-        remaining_dec_r <= remaining_dec_r - 1'b1;
-        first_r         <= 1'b0;
-        prev_r          <= completed;
+  // Complete the leading rounds whose last bits are placed, or fill R0 at its timeout. The
+  // next records are judged against the new R0, so the ANDs are not registered. An
+  // ancilla's bits are in for a prefix of the rounds, so a record that reaches a slot fills
+  // it, and the ANDs are formed from registers for every advance of the cycle before, ahead
+  // of the select. Each timer keeps its expiry in a register of its own, set as it steps
+  // from one to zero, to keep the compare off this path.
+  for (genvar s = 0; s <= ROUND_SLOTS; s++) begin : g_step
+    for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_slot
+      logic [N_ANC-1:0] in_slot;
+      for (genvar a = 0; a < N_ANC; a++) begin : g_ancilla
+        assign in_slot[a] = have_r[j][a] || reaches(class_r[a].in_reach, class_r[a].distance, s, j);
       end
-      for (int j = 0; j < ROUND_SLOTS; j++) begin
-        logic [ROUND_TIMEOUT_W-1:0] timer;
-        logic                       began;
-        logic                       expired;
-        began   = started_r[j] || start[j];
-        expired = started_r[j] && (expired_r[j] || timer_r[j] == ROUND_TIMEOUT_W'(1));
-        if (start[j] && !started_r[j]) timer = timeout_r;
-        else if (started_r[j] && !expired_r[j]) timer = timer_r[j] - 1'b1;
-        else timer = timer_r[j];
-        if (!advance) begin
-          have_r[j]    <= have_upd[j];
-          bits_r[j]    <= bits_upd[j];
-          started_r[j] <= began;
-          timer_r[j]   <= timer;
-          expired_r[j] <= expired;
-        end else if (j > 0) begin
-          have_r[j-1]    <= have_upd[j];
-          bits_r[j-1]    <= bits_upd[j];
-          started_r[j-1] <= began;
-          timer_r[j-1]   <= timer;
-          expired_r[j-1] <= expired;
+      assign full_after[s][j] = &in_slot;
+    end
+  end
+
+  always_comb begin
+    full = '0;
+    for (int s = 0; s <= ROUND_SLOTS; s++) begin
+      if (advanced_r == STEP_W'(s)) full = full_after[s];
+    end
+  end
+
+  // Let a round complete only while the rows of the rounds before it in this cycle fit in
+  // the FIFOs as they will be in the next cycle, so the first round that finds a FIFO full
+  // is the last. A blocked cycle completes nothing, so this cycle's rows count in full. The
+  // sums come from registers, and a row taken by the engine now only selects between them.
+  always_comb begin
+    for (int j = 1; j < ROUND_SLOTS; j++) begin
+      room[j] = 1'b1;
+      for (int t = 0; t < N_TYPES; t++) begin
+        int   ahead;
+        int   held;
+        logic taken;
+        ahead = (basis_r == 1'(t) || !first_r) ? j : j - 1;
+        held  = int'(fifo_level[t]) + int'(comp_rows[t]) + ahead;
+        taken = o_row_valid[t] && i_row_ready[t];
+        if (held > FIFO_DEPTH && !(held == FIFO_DEPTH + 1 && taken)) room[j] = 1'b0;
+      end
+    end
+  end
+
+  // Fill nothing in the first cycle of a session, whose timers are still the last session's.
+  // A round filled at its timeout leaves every later round incomplete.
+  assign expire = i_running && !i_session_start && timeout_on_r && expired_r[0] && !halt;
+
+  assign advancing[0] = (full[0] || expire) && !halt;
+
+  for (genvar j = 1; j < ROUND_SLOTS; j++) begin : g_advance
+    assign advancing[j] = advancing[j-1] && full[j] && room[j];
+  end
+
+  always_comb begin
+    advance = '0;
+    for (int j = 0; j < ROUND_SLOTS; j++) advance = advance + STEP_W'(advancing[j]);
+  end
+
+  assign fill = {N_ANC{expire}} & ~have_upd[0];
+
+  always_comb begin
+    logic [N_ANC-1:0] earlier;
+    earlier = prev_r;
+    for (int j = 0; j < ROUND_SLOTS; j++) begin
+      completed[j] = j == 0 ? (bits_upd[0] & ~fill) | (prev_r & fill) : bits_upd[j];
+      defects[j]   = completed[j] ^ earlier;
+      earlier      = completed[j];
+    end
+  end
+
+  // Step R0 and the rounds left by every possible advance, ahead of the count
+  for (genvar s = 1; s <= ROUND_SLOTS; s++) begin : g_count
+    assign r0_step[s]        = r0_r + ROUND_W'(s);
+    assign remaining_step[s] = remaining_r - ROUND_W'(s);
+    assign last_step[s]      = bounded_r && remaining_r == ROUND_W'(s);
+  end
+
+  always_comb begin
+    rounds_over = 1'b0;
+    for (int s = 1; s <= ROUND_SLOTS; s++) begin
+      if (advance == STEP_W'(s)) rounds_over = last_step[s];
+    end
+  end
+
+  // Move the rounds down by the advance
+  for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_shift
+    always_comb begin
+      have_nxt[j]    = '0;
+      bits_nxt[j]    = '0;
+      started_nxt[j] = 1'b0;
+      timer_nxt[j]   = '0;
+      expired_nxt[j] = 1'b0;
+      for (int s = 0; s < ROUND_SLOTS - j; s++) begin
+        if (advance == STEP_W'(s)) begin
+          have_nxt[j]    = have_upd[j+s];
+          bits_nxt[j]    = bits_upd[j+s];
+          started_nxt[j] = began[j+s];
+          timer_nxt[j]   = timer_upd[j+s];
+          expired_nxt[j] = expired_upd[j+s];
         end
       end
-      if (advance) begin
-        have_r[LAST_POS]    <= '0;
-        bits_r[LAST_POS]    <= '0;
-        started_r[LAST_POS] <= 1'b0;
-        timer_r[LAST_POS]   <= '0;
-        expired_r[LAST_POS] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_session_start) begin
+      r0_r        <= '0;
+      remaining_r <= i_rst_n ? i_n_rounds : '0;
+      first_r     <= 1'b1;
+      advanced_r  <= '0;
+      have_r      <= '0;
+      bits_r      <= '0;
+      prev_r      <= '0;
+      started_r   <= '0;
+      timer_r     <= '0;
+      expired_r   <= '0;
+    end else begin
+      advanced_r <= advance;
+      have_r     <= have_nxt;
+      bits_r     <= bits_nxt;
+      started_r  <= started_nxt;
+      timer_r    <= timer_nxt;
+      expired_r  <= expired_nxt;
+      for (int s = 1; s <= ROUND_SLOTS; s++) begin
+        if (advance == STEP_W'(s)) begin
+          r0_r        <= r0_step[s];
+          remaining_r <= remaining_step[s];
+          first_r     <= 1'b0;
+          prev_r      <= completed[s-1];
+        end
       end
     end
   end
 
-  // Hand the completed round to the row stage
+  // Hand the completed rounds to the row stage
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_session_start) comp_valid_r <= 1'b0;
-    else comp_valid_r <= advance;
+    if (!i_rst_n || i_session_start) comp_count_r <= '0;
+    else comp_count_r <= advance;
   end
 
   always_ff @(posedge i_clk) begin
-    comp_defects_r <= completed ^ prev_r;
+    comp_defects_r <= defects;
     comp_first_r   <= first_r;
-    comp_last_r    <= bounded_r && remaining_r == ROUND_W'(1);
+    comp_last_r    <= rounds_over;
   end
 
   // Form the final row from the data bits and the last round
@@ -352,28 +483,53 @@ module etq_dec_rounds
     logic parity_z;
     assign parity_x = ^(o_data_bits & SUPPORT_X[k]);
     assign parity_z = ^(o_data_bits & SUPPORT_Z[k]);
-    assign final_defects[k] = i_basis ? parity_z ^ prev_r[N_STAB+k] : parity_x ^ prev_r[k];
+    assign final_defects[k] = basis_r ? parity_z ^ prev_r[N_STAB+k] : parity_x ^ prev_r[k];
   end
 
   assign final_due = i_running && bounded_r && remaining_r == '0 && o_data_valid &&
-      !final_sent_r && !comp_valid_r && !halted_r;
+      !final_sent_r && comp_count_r == '0 && !halted_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_session_start) final_sent_r <= 1'b0;
     else if (final_due) final_sent_r <= 1'b1;
   end
 
-  // Push the rows, or drop them all with BACKLOG when a FIFO that takes one is full
-  for (genvar t = 0; t < N_TYPES; t++) begin : g_push
-    logic is_basis;
-    assign is_basis = i_basis == 1'(t);
-    assign push_want[t] = (comp_valid_r && (is_basis || !comp_first_r)) || (final_due && is_basis);
-    assign push_row[t] = comp_valid_r ?
-        {comp_last_r && !is_basis, comp_defects_r[t*N_STAB+:N_STAB]} : {1'b1, final_defects};
+  // Line up the rows of each type in round order, the other type having none for round 0.
+  // A type is blocked when its rows do not all fit, and then the last round's rows are
+  // dropped for every type, because that round is the one that found a FIFO full.
+  for (genvar t = 0; t < N_TYPES; t++) begin : g_rows
+    logic                              is_basis;
+    logic                              skip;
+    logic [ROUND_SLOTS-1:0][N_ANC-1:0] from_round;
+
+    assign is_basis = basis_r == 1'(t);
+    assign skip = !is_basis && comp_first_r && comp_count_r != '0;
+    assign from_round = skip ? comp_defects_r >> N_ANC : comp_defects_r;
+    assign comp_rows[t] = comp_count_r - STEP_W'(skip);
+
+    always_comb begin
+      if (final_due && is_basis) begin
+        rows_want[t] = STEP_W'(1);
+        push_rows[t] = '0;
+        push_rows[t][0] = {1'b1, final_defects};
+      end else begin
+        rows_want[t] = comp_rows[t];
+        for (int i = 0; i < ROUND_SLOTS; i++) begin
+          push_rows[t][i] = {
+            comp_last_r && !is_basis && rows_want[t] == STEP_W'(i + 1),
+            from_round[i][t*N_STAB+:N_STAB]
+          };
+        end
+      end
+    end
+
+    assign last_row_want[t] = rows_want[t] != '0;
+    assign fifo_free[t] = FIFO_LEVEL_W'(FIFO_DEPTH) - fifo_level[t];
+    assign type_blocked[t] = FIFO_LEVEL_W'(rows_want[t]) > fifo_free[t];
+    assign push_count[t] = blocked ? rows_want[t] - STEP_W'(last_row_want[t]) : rows_want[t];
   end
 
-  assign blocked = |(push_want & ~fifo_ready);
-  assign push = blocked ? '0 : push_want;
+  assign blocked = |type_blocked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) backlog_r <= 1'b0;
@@ -392,22 +548,20 @@ module etq_dec_rounds
 
   // Detector-row FIFOs
   for (genvar t = 0; t < N_TYPES; t++) begin : g_fifo
-    logic [FIFO_LEVEL_W-1:0] level;
-
     etq_dec_fifo #(
-        .WIDTH(ROW_W),
-        .DEPTH(FIFO_DEPTH)
+        .WIDTH  (ROW_W),
+        .DEPTH  (FIFO_DEPTH),
+        .IN_ROWS(ROUND_SLOTS)
     ) u_fifo (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_clear    (i_session_start),
-        .i_in_valid (push[t]),
-        .o_in_ready (fifo_ready[t]),
-        .i_in_data  (push_row[t]),
+        .i_in_count (push_count[t]),
+        .i_in_data  (push_rows[t]),
         .o_out_valid(o_row_valid[t]),
         .i_out_ready(i_row_ready[t]),
         .o_out_data (pop_row[t]),
-        .o_level    (level)
+        .o_level    (fifo_level[t])
     );
 
     assign o_row_defects[t] = pop_row[t][N_STAB-1:0];
@@ -416,7 +570,7 @@ module etq_dec_rounds
     // A type without rows is done with the last round
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_session_start) o_type_empty[t] <= 1'b0;
-      else o_type_empty[t] <= i_basis != 1'(t) && single_r && remaining_r == '0;
+      else o_type_empty[t] <= basis_r != 1'(t) && single_r && remaining_r == '0;
     end
   end
 
@@ -523,30 +677,42 @@ module etq_dec_rounds
       .o_sum   (o_count_missing)
   );
 
-  // Rounds complete in order, one at a time
+  // Rounds complete in order, up to four at a time
   a_rounds_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_session_start |=> r0_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_session_start |=>
+      r0_r - $past(
       r0_r
-  ) || r0_r == $past(
-      r0_r
-  ) + 1'b1);
-
-  a_complete_round_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) advance |-> &(have_upd[0] | fill));
+  ) <= ROUND_W'(ROUND_SLOTS));
 
   a_no_round_past_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance |-> !bounded_r || remaining_r != '0);
+      !bounded_r || ROUND_W'(advance) <= remaining_r);
+
+  // A timeout fill completes R0 alone
+  a_fill_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill != '0 |-> advance == STEP_W'(1));
 
   // The round that finds a FIFO full is the last to complete before the next START
   a_last_round_at_backlog :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt |-> !advance && push == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halt |-> advance == '0);
+
+  a_no_rows_after_backlog :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) halted_r |-> push_count == '0);
 
   // A bit, once in, stays until its round moves on
   for (genvar j = 0; j < ROUND_SLOTS; j++) begin : g_check_slot
+    if (j == 0) begin : g_first
+      a_complete_round_full :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          advancing[j] |-> &(have_upd[j] | fill));
+    end else begin : g_later
+      a_complete_round_full :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) advancing[j] |-> &have_upd[j]);
+    end
+
     a_bit_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && !i_session_start && !advance |=> (have_r[j] & $past(
+        i_rst_n && !i_session_start && advance == '0 |=> (have_r[j] & $past(
         have_r[j]
     )) == $past(
         have_r[j]
@@ -561,7 +727,7 @@ module etq_dec_rounds
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (bits_r[j] & ~have_r[j]) == '0);
   end
 
-  // Rows wait for the engine, and a full FIFO is never pushed
+  // Rows wait for the engine, and a FIFO is never pushed past full
   for (genvar t = 0; t < N_TYPES; t++) begin : g_check_type
     a_row_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -574,7 +740,7 @@ module etq_dec_rounds
 
     a_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        push[t] |-> int'(g_fifo[t].level) < FIFO_DEPTH);
+        FIFO_LEVEL_W'(push_count[t]) <= fifo_free[t]);
   end
 
 endmodule

@@ -63,7 +63,7 @@ UNITS = {
     "etq_ram_1rw.sv": ("ram", None, "datapath", PLAYER),
     "etq_ram_1r1w.sv": ("ram", None, "datapath", SEQ),
     "etq_dec_intake.sv": ("decoder intake", "// Input rules", "control", DEC_TOP),
-    "etq_dec_rounds.sv": ("decoder rounds", "// Rounds complete in order, one at a time", "control", DEC_TOP),
+    "etq_dec_rounds.sv": ("decoder rounds", "// Rounds complete in order, up to four at a time", "control", DEC_TOP),
     "etq_dec_fifo.sv": ("decoder fifo", "// Occupancy", "control", DEC_TOP),
     "etq_dec_data.sv": ("decoder data", "// Buffer rules", "datapath", DEC_TOP),
     "etq_dec_count.sv": ("decoder count", None, "datapath", DEC_COUNT),

@@ -167,7 +167,8 @@ module etq_dec_cover
 
   // Full queues
   c_row_fifo_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !(&u_rounds.fifo_ready));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_rounds.fifo_free[TYPE_X] == '0 || u_rounds.fifo_free[TYPE_Z] == '0);
   c_out_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) u_out.full);
 

@@ -337,8 +337,10 @@ class DecoderModel:
             timeout = self.round_timeout
             events = []
             r0 = rounds.r0
+            # Complete every full round in order, several in one cycle if a
+            # record fills them together, so R0 moves past them all in the next cycle
             if r0 in rounds.full_at:
-                after = rounds.last_complete + 1 if rounds.last_complete is not None else -1 << 62
+                after = rounds.last_complete if rounds.last_complete is not None else -1 << 62
                 events.append((max(rounds.full_at[r0], after), 0))
             elif timeout and r0 in rounds.timer and not (n_rounds and r0 >= n_rounds):
                 after = rounds.last_fill + 1 if rounds.last_fill is not None else -1 << 62

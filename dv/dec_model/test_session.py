@@ -328,6 +328,38 @@ def test_stale_early_duplicate():
                              | 1 << rm.ERR_END)
 
 
+@pytest.mark.parametrize("build", [SMALL, LARGE])
+def test_one_record_completes_several_rounds(build):
+    geom = Geometry(build.d)
+    slots = {i: slot_of(build, i) for i in range(geom.n_qubits)}
+    a, b, again = geom.n_data, geom.n_data + geom.n_stab, geom.n_data + 1
+    for lag in range(6):
+        model = DecoderModel(build)
+        noise = quiet(geom, 1, 8, seed=17, first_seq=0, data_seq=0)
+        t0 = program(model, noise, 0) + 6
+        session = model.sessions()[-1]
+
+        # a loses rounds 0 to 2 and b rounds 4 to 6, and round 3 of another comes twice
+        sends = [(t0 + 100 * r, i, r) for i in range(geom.n_data, geom.n_qubits) for r in range(8)
+                 if not (i == a and r < 3) and not (i == b and 4 <= r <= 6)]
+        sends = [(t0 + 330 if (i, r) == (a, 3) else t0 + 330 + lag if (i, r) == (b, 7) else c, i, r)
+                 for c, i, r in sends]
+        sends += [(t0 + 331 + lag, again, 3)] + [(t0 + 850, q, 0) for q in range(geom.n_data)]
+        for cycle, index, r in sorted(sends):
+            model.record(cycle, *slots[index], r, 0)
+        model.advance(t0 + 2000)
+
+        # Records of a's cycle see round 0 as the oldest, those after it round 4
+        end = model.end_record(session)
+        counts = model.counters()
+        if lag == 0:
+            assert end is None and model.read(t0 + 2000, rm.REG_ROUNDS)[0] == 4
+            assert (counts["EARLY"], counts["DUPLICATE"], counts["STALE"]) == (1, 0, 1)
+        else:
+            assert end.outcome_valid and end.rounds == 8 and end.flag_names() == ["STALE", "MISSING"]
+            assert (counts["EARLY"], counts["STALE"], counts["MISSING"]) == (0, 1, 6)
+
+
 def test_registers_and_reset():
     model = DecoderModel(LARGE)
     assert model.read(0, rm.REG_ID) == (0x45545144, "OKAY")

@@ -1,0 +1,233 @@
+"""Rounds completed together, against the model."""
+
+import cocotb
+import pyuvm
+
+from dec.errors.errors_lib import Plan, ancilla, begin, counters, expect_change, expect_flags, play_plan
+from dec.tb.env import DecSequence, DecTest
+from dec.tb.scoreboard import describe
+from dec.tb.stimulus import ErrorSession, Timing, error_session
+from dec.top.session_lib import new_map, seeded
+from dec_model import regmap as rm
+
+N_ROUNDS = 8
+PERIOD = 100
+DATA_CYCLE = 850
+FILL_CYCLE = 330
+MARGIN = 10
+HANG_CYCLES = 1000
+TIMEOUT = 400
+CASE_CYCLES = 6000
+
+
+def exact_timing():
+    """Every record in the cycle planned for it, with nothing else on the tones."""
+    return Timing(period=PERIOD, spread=0, skew=0, data_delay=DATA_CYCLE - (N_ROUNDS - 1) * PERIOD,
+                  other_windows=False, unmapped_rate=0.0)
+
+
+def quiet_session(geom, basis):
+    anc = [[[0] * geom.n_stab, [0] * geom.n_stab] for _ in range(N_ROUNDS)]
+    return ErrorSession(geom, basis, N_ROUNDS, anc, [0] * geom.n_data, 0)
+
+
+def pick_pair(env, qmap, rng, late=None):
+    """Ancilla a, which completes rounds 0 to 3 with one record, and ancilla b on
+    another source, which sends its round-7 record soon after."""
+    geom = env.geom
+    every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+    if late is None:
+        late = every[int(rng.integers(len(every)))]
+    others = [q for q in every if qmap.tone[q][0] != qmap.tone[late][0]]
+    return others[int(rng.integers(len(others)))], late
+
+
+def fill_plan(qmap, session, rng, a, b, lag):
+    """a loses rounds 0 to 2 and sends round 3 at FILL_CYCLE; b loses rounds 4 to 6
+    and sends round 7 `lag` cycles after a's record."""
+    plan = Plan(qmap, session, rng, exact_timing())
+    for r in range(3):
+        plan.remove(a, r)
+    assert plan.move(a, 3, FILL_CYCLE) == FILL_CYCLE, "a's round-3 record not in its cycle"
+    for r in range(4, 7):
+        plan.remove(b, r)
+    assert plan.move(b, 7, FILL_CYCLE + lag) == FILL_CYCLE + lag, "b's round-7 record not in its cycle"
+    return plan
+
+
+class RoundCase:
+    """One session of the pattern, its checks against the model and their failures."""
+
+    def __init__(self, env, label):
+        self.env = env
+        self.label = label
+        self.failures = []
+
+    def fail(self, message):
+        self.failures.append(message)
+        self.env.log.error(f"{self.label}: {message}")
+
+    async def clear_counters(self):
+        writes = [(rm.count_addr(i), 0) for i in range(rm.COUNTERS)] + [(rm.REG_ERROR, 0xFFFFFFFF)]
+        await self.env.write_many(writes)
+
+    async def run(self, plan, round_timeout=0, watched=()):
+        """Play the plan from START + MARGIN, wait for the end record or STOP the
+        session HANG_CYCLES after its last record, and compare the outcome."""
+        await self.env.run(self.play(plan, round_timeout, watched), max_cycles=CASE_CYCLES)
+
+    async def play(self, plan, round_timeout, watched):
+        env = self.env
+        await self.clear_counters()
+        self.before = counters(env)
+        start, number = await begin(env, plan.qmap, plan.session.basis, N_ROUNDS, round_timeout)
+        self.number = number
+        keys = {}
+        for q, r in watched:
+            source, slot = plan.qmap.tone[q]
+            keys[(source, slot, plan.seq(q, r))] = (q, r)
+        env.sources.monitor.watch(keys)
+        # A transfer planned for cycle c is taken in cycle offset + c + 1
+        offset = await play_plan(env, plan, start, margin=MARGIN - 1) + 1
+        env.log.info(f"{self.label}: session {number}, START in cycle {start}, t0 = {offset},"
+                     f" records up to t0 + {plan.schedule.last_cycle}")
+
+        # Wait for the end record, and STOP a session that hangs
+        ends = env.record_board.ends
+        give_up = offset + plan.schedule.last_cycle + HANG_CYCLES
+        while ends.get(number) is None and env.cycle < give_up:
+            await env.clock.poll(16, lambda: ends.get(number), limit=max(1, (give_up - env.cycle) // 16))
+        item = ends.get(number)
+        if item is None:
+            (status, _), (rounds, _) = await env.read_many([rm.REG_STATUS, rm.REG_ROUNDS])
+            self.fail(f"no end record {HANG_CYCLES} cycles after the last record: STATUS {status:#x},"
+                      f" ROUNDS {rounds}; STOP written")
+            await env.stop_session()
+            item = await env.wait_end(number)
+
+        # Cycles in which the records of the pattern were taken
+        for key, (q, r) in keys.items():
+            taken = env.sources.monitor.watched.get(key)
+            planned = plan.where(q, key[2])[0]
+            assert taken == offset + planned, \
+                f"{self.label}: qubit {q} round {r} taken in cycle {taken}, planned t0 + {planned}"
+            env.log.info(f"{self.label}: qubit {q} round {r} taken in cycle {taken} (t0 + {taken - offset})")
+        await self.compare(item)
+
+    async def compare(self, item):
+        """End record, commit records, then every register once quiet."""
+        env = self.env
+        number = self.number
+        env.predictor.flush(before=env.cycle)
+        env.model.advance(env.cycle - 1)
+        model_end = env.model.end_record(number)
+        assert model_end is not None, f"{self.label}: session {number} has not ended in the model"
+        expected = model_end.pack()
+        if item.value != expected:
+            self.fail(f"end record\n      seen     {describe(item.value)}\n      expected {describe(expected)}")
+        for t, letter in enumerate("XZ"):
+            got = [r.value for r in env.record_board.records
+                   if r.value & 3 == rm.KIND_COMMIT and r.value >> 56 & 0xFF == number and r.value >> 2 & 1 == t]
+            wanted = [c.pack() for c in env.model.commits(number, t)]
+            if got != wanted:
+                self.fail(f"{letter} commit records, {len(got)} seen and {len(wanted)} expected"
+                          + env.record_board.first_difference(got, wanted))
+        verdict = env.register_verdict
+        seen = len(verdict.failures)
+        errors = len(env.predictor.errors)
+        await env.check_registers(self.label)
+        for message in verdict.failures[seen:] + env.predictor.errors[errors:]:
+            self.fail(message)
+        fields = describe(item.value)
+        env.log.info(f"{self.label}: {'PASS' if not self.failures else 'FAIL'}, end record {fields}")
+
+    def expect(self, **changes):
+        """Test intent on the model."""
+        return expect_change(self.env, self.before, self.label, **changes)
+
+
+class RoundsTogetherSequence(DecSequence):
+    async def body(self):
+        env = self.env
+        rng = seeded(cocotb.RANDOM_SEED)
+        await env.start()
+        geom = env.geom
+        cases = []
+
+        async def lagged_records():
+            for lag in (1, 2, 3, 4, 12):
+                case = RoundCase(env, f"round 7 at lag {lag}")
+                qmap = new_map(env, rng)
+                a, b = pick_pair(env, qmap, rng)
+                plan = fill_plan(qmap, quiet_session(geom, 1), rng, a, b, lag)
+                env.log.info(f"{case.label}: a is qubit {a} on source {qmap.tone[a][0]},"
+                             f" b is qubit {b} on source {qmap.tone[b][0]}")
+                await case.run(plan, watched=((a, 3), (b, 7)))
+                case.expect(MISSING=6, EARLY=0, STALE=0, DUPLICATE=0)
+                end = expect_flags(env, case.number, present=("MISSING",),
+                                   absent=("EARLY", "STALE", "DUPLICATE", "TIMEOUT", "STOPPED"))
+                assert end.rounds == N_ROUNDS and end.outcome_valid, f"{case.label}: the model ends {end}"
+                cases.append(case)
+
+        async def repeated_records():
+            case = RoundCase(env, "round 3 repeated after rounds 0 to 3 completed")
+            qmap = new_map(env, rng)
+            a, b = pick_pair(env, qmap, rng)
+            plan = fill_plan(qmap, quiet_session(geom, 1), rng, a, b, 8)
+
+            # Send round 3 again on four other ancillas, one a cycle after a's record
+            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+            others = [q for q in every if q not in (a, b)]
+            again = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+            for lag, q in enumerate(again, 1):
+                at = plan.add(FILL_CYCLE + lag, q, plan.seq(q, 3), plan.state(q, 3))
+                assert at == FILL_CYCLE + lag, f"repeated record of qubit {q} in cycle {at}"
+            env.log.info(f"{case.label}: qubits {again} at t0 + {FILL_CYCLE + 1} to {FILL_CYCLE + 4}")
+            await case.run(plan, watched=((a, 3), (b, 7)))
+            case.expect(STALE=4, DUPLICATE=0, EARLY=0, MISSING=6)
+            expect_flags(env, case.number, present=("STALE", "MISSING"), absent=("DUPLICATE", "EARLY"))
+            cases.append(case)
+
+        async def timeout_fill():
+            # A data error before round 7 changes b's bit in round 7 only, so a fill
+            # from round 6 would give b's stabilizer different detector rows
+            choices = [(0, 0, 0)] + ([(1, 0, 3)] if geom.d == 3 else [])
+            for t, k, q in choices:
+                b = ancilla(geom, t, k)
+                assert geom.support_mask[t][k] >> q & 1, f"qubit {q} is not in stabilizer {'XZ'[t]}{k}"
+                case = RoundCase(env, f"ROUND_TIMEOUT {TIMEOUT}, b is {'XZ'[t]}{k}, error on qubit {q}")
+                qmap = new_map(env, rng)
+                a, _ = pick_pair(env, qmap, rng, late=b)
+                session = error_session(geom, 1, N_ROUNDS, rng, data_errors=[(N_ROUNDS - 1, t, q)])
+                plan = fill_plan(qmap, session, rng, a, b, 2)
+                assert plan.state(b, 7) != plan.state(b, 3), f"{case.label}: b's round-7 bit equals round 3's"
+                await case.run(plan, round_timeout=TIMEOUT, watched=((a, 3), (b, 7)))
+                case.expect(MISSING=6, EARLY=0, STALE=0, DUPLICATE=0)
+                end = expect_flags(env, case.number, present=("MISSING",), absent=("TIMEOUT", "EARLY"))
+                assert end.outcome == session.true_logical, f"{case.label}: the model's outcome is wrong"
+                flips = [hex(c.flips) for t in (0, 1) for c in env.model.commits(case.number, t)]
+                env.log.info(f"{case.label}: model flips {flips}")
+                cases.append(case)
+
+        async def steps():
+            await lagged_records()
+            await repeated_records()
+            await timeout_fill()
+            for case in cases:
+                env.log.info(f"case {case.label}: {'pass' if not case.failures else 'FAIL'}"
+                             f" ({len(case.failures)} mismatches)")
+            failed = [case.label for case in cases if case.failures]
+            env.log.info(f"rounds_together: {len(cases) - len(failed)} of {len(cases)} cases pass")
+            await env.finish("rounds_together")
+            assert not failed, f"cases failed: {failed}"
+
+        await env.run(steps(), max_cycles=30_000)
+
+
+@pyuvm.test()
+class rounds_together(DecTest):
+    """One record completes rounds 0 to 3 at once. A round-7 record one to twelve
+    cycles later is placed, a repeated record of round 3 is STALE, and with a
+    round timeout the placed bit, not a fill, goes into the detector rows."""
+
+    sequence = RoundsTogetherSequence
