@@ -363,7 +363,11 @@ from their proof versions:
 
 Planted faults in a copy of the RTL were caught by both: a missing collision
 (``a_collision``), a queue fetching one place too far (``a_queue_delivered``),
-no LATE (``a_queue_late``) and a branch table 15 or 40 cycles old
+a queue that loses the first instruction it issues after a CLEAR
+(``a_queue_delivered`` in ``top_queue_clear_small`` and
+``test_review_cases.clear_while_waiting``), a dropped second command without
+ILLEGAL (``a_queue_illegal`` in ``test_review_cases.envelope_wrap``), no LATE
+(``a_queue_late``) and a branch table 15 or 40 cycles old
 (``a_start`` in ``test_table_commit.commit_sweep``). A table one cycle old is
 not caught, and the specification allows it.
 

@@ -132,14 +132,24 @@ Weaknesses
      - The queue reference bound into the top-level tests follows the push
        order but not the issue cycles, so it does not check LEVEL, the rate
        bound or the resume distance, only that each instruction is delivered
-       on its own word or, when late, within eight cycles of its turn. It
-       treats the instructions present at a CLEAR as optional and stops
-       checking a queue that holds a skip or a wait at a CLEAR until the
-       queue is empty again. It judges a dropped
-       second command of a kind by the deliveries of that kind, so two
-       identical instructions of which one is dropped can be told apart only
-       by LATE. The arm rules accept, for a commit inside a decision's span,
-       any outcome that some choice of old and new entries gives.
+       on its own word or, when late, within eight cycles of its turn. At a
+       CLEAR it discards every instruction behind a wait, or behind the
+       first WAIT_BRANCH still listed, keeps the instructions ahead of a
+       delivered wait, and treats the others as optional. It stops checking
+       a queue until the queue is empty again only where a push meets a
+       CLEAR in one cycle while a skip can fall on it, or a taken outcome
+       with a skip comes within a cycle of a CLEAR, because the ports do not
+       show in which order the design applies the two. It judges a dropped
+       second command of a kind by the deliveries of that kind on the words
+       where the instruction can take effect. These run from its own word,
+       past the word of every older late delivery and from eight words before
+       that of every older on-time one, up to the current word. Two identical
+       instructions of which one is dropped can be told apart only by LATE,
+       and an instruction up to eight words behind an older on-time delivery
+       of its kind can be taken for a dropped one where a younger
+       instruction with the same fields is delivered. The arm rules accept,
+       for a commit inside a decision's span, any outcome that some choice of
+       old and new entries gives.
        ``top_table_commit_*`` runs two sweeps of 57 decisions, each decision
        on its own entry, and commits the entry's new version from 8 cycles
        before to 48 cycles after the acceptance of the decision's satisfying

@@ -64,6 +64,19 @@ What is checked
        collisions around the stop word, the longest windows at both ends of a
        word, and the stream staging filled from empty
      - ``top_review_cases_*``
+   * - Queues that run late in consecutive cycles: thirty one-sample
+       windows on samples 0 to 29 pushed before START (twenty late), and a
+       tone program with a SET_FREQ, a SET_PHASE and a WINDOW at random
+       samples of every two words. Every late instruction takes effect on
+       ``W + 16`` of its issue cycle, and the queue rules bound into the
+       simulation hold.
+     - ``top_queue_late_*`` (``late_window_train``,
+       ``late_random_tone_queue``)
+   * - CLEAR of a drive queue that waits on a taken WAIT_BRANCH with a skip
+       of 1, after the wait's delivery and between its issue and its
+       delivery. The CLEAR discards the PLAY behind the wait, and the skip
+       falls on the first push after the hand-off.
+     - ``top_queue_clear_*`` (``clear_during_wait``)
    * - The synthesized netlist of the small build, from unknown register
        values
      - ``make gatesim`` (``dv/gate/runs.toml``), outside CI

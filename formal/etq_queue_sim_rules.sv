@@ -66,6 +66,7 @@ module etq_queue_sim_rules
     longint target;
     int     offset;
     int     number;
+    logic   late;
   } delivery_t;
 
   typedef struct {
@@ -164,16 +165,35 @@ module etq_queue_sim_rules
     longint                 resume_cycle;
     int                     head_number;
     longint                 head_since;
+    longint                 clear_cycle;
+    longint                 skip_cycle;
     logic      [FAULTS-1:0] fault_r;
 
+    // Earliest word on which an instruction can take effect. It issues after every older
+    // push that was delivered, so its W + LEAD lies past a late one's word and at most
+    // AHEAD words before an on-time one's.
+    function automatic longint earliest_word(input entry_t entry);
+      longint word;
+
+      word = instr_word(entry.instr);
+      foreach (delivered[k]) begin
+        if (delivered[k].number < entry.number) begin
+          if (delivered[k].late && delivered[k].target + 1 > word) word = delivered[k].target + 1;
+          if (!delivered[k].late && delivered[k].target - longint'(AHEAD) > word)
+            word = delivered[k].target - longint'(AHEAD);
+        end
+      end
+      return word;
+    endfunction
+
     // Dropped as a second command of its kind: an older instruction of the kind was
-    // delivered for a word between the instruction's own word and the current one
+    // delivered for a word on which this one can have taken effect, up to the current one
     function automatic logic duplicate(input entry_t entry, input longint target);
       int     kind;
       longint word;
 
       kind = instr_kind(entry.instr, DRIVE);
-      word = instr_word(entry.instr);
+      word = earliest_word(entry);
       foreach (delivered[k]) begin
         if (delivered[k].kind == kind && delivered[k].number < entry.number &&
             delivered[k].target >= word &&
@@ -204,7 +224,7 @@ module etq_queue_sim_rules
         pushed       = 0;
         skip_debt    = 0;
         waiting      = 1'b0;
-        wait_number  = 0;
+        wait_number  = -1;
         wait_skip    = 0;
         drops        = 0;
         illegal_seen = 0;
@@ -213,6 +233,8 @@ module etq_queue_sim_rules
         resume_cycle = cycle;
         head_number  = -1;
         head_since   = cycle;
+        clear_cycle  = cycle - 2;
+        skip_cycle   = cycle - 2;
       end else begin
         // Gather the deliveries of this cycle
         items.delete();
@@ -282,7 +304,8 @@ module etq_queue_sim_rules
               wait_number = fifo[found].number;
               wait_skip   = int'(fifo[found].instr.skip);
             end
-            delivered.push_back('{items[n].kind, target, items[n].offset, fifo[found].number});
+            delivered.push_back('{items[n].kind, target, items[n].offset, fifo[found].number,
+                                instr_word(fifo[found].instr) < target});
           end
         end
 
@@ -340,6 +363,11 @@ module etq_queue_sim_rules
             entry_t kept[$];
 
             kept.delete();
+            // Note the skip for a clear next to it
+            if (wait_skip > 0) begin
+              skip_cycle = cycle;
+              if (clear_cycle + 1 >= cycle) loose = 1'b1;
+            end
             foreach (fifo[i]) begin
               if (wait_skip > 0 && fifo[i].number > wait_number) wait_skip--;
               else kept.push_back(fifo[i]);
@@ -382,22 +410,49 @@ module etq_queue_sim_rules
           end
         end
 
-        // A clear leaves the issued instructions, which the reference cannot tell apart
+        // Apply a clear. Nothing issues behind a WAIT_BRANCH until its outcome, so a
+        // clear discards every instruction behind the wait, or behind the first one
+        // still listed. The ones ahead of a delivered wait have issued and stay. The
+        // others may have issued, so they are kept as optional.
         if (i_clear[q]) begin
-          foreach (fifo[i]) fifo[i].optional = 1'b1;
-          if (skip_debt > 0 || waiting) loose = 1'b1;
-          unsure = 1'b1;
+          entry_t kept        [$];
+          logic   blocked;
+          logic   listed_wait;
+
+          kept.delete();
+          blocked     = 1'b0;
+          listed_wait = 1'b0;
+          foreach (fifo[i]) begin
+            if (waiting && fifo[i].number > wait_number) blocked = 1'b1;
+            if (!blocked) begin
+              if (fifo[i].number > wait_number) fifo[i].optional = 1'b1;
+              kept.push_back(fifo[i]);
+            end
+            if (instr_kind(fifo[i].instr, DRIVE) == KIND_WAIT) begin
+              if (!blocked) listed_wait = 1'b1;
+              blocked = 1'b1;
+            end
+          end
+          fifo = kept;
+          // A push in the cycle of the clear, and a skip of an outcome within a cycle of
+          // it, can be ordered either way against it, and the skip then falls elsewhere
+          if ((i_push_valid && int'(i_push_queue) == q && (waiting || skip_debt > 0 || listed_wait)) ||
+              skip_cycle + 1 >= cycle)
+            loose = 1'b1;
+          clear_cycle = cycle;
+          unsure      = 1'b1;
         end
 
         // A STOP flushes the queue and its skip, and its errors stand
         if (i_stop) begin
           fifo.delete();
           delivered.delete();
-          waiting   = 1'b0;
-          skip_debt = 0;
-          loose     = 1'b0;
-          unsure    = 1'b0;
-          drops     = illegal_seen;
+          waiting     = 1'b0;
+          wait_number = -1;
+          skip_debt   = 0;
+          loose       = 1'b0;
+          unsure      = 1'b0;
+          drops       = illegal_seen;
         end
 
         // Take the push, or discard it against the skip still owed
