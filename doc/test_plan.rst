@@ -132,7 +132,10 @@ model has checks of its own that take their expected values from elsewhere.
      - ``dec_closure_*`` (``dv/dec/closure/README.rst``)
    * - One record that completes several rounds at once, followed one to
        twelve cycles later by a record three rounds ahead, by repeated
-       records of the completed rounds, and by a round timeout
+       records of the completed rounds, and by a round timeout. Repeats of
+       those rounds in the next cycle count STALE, and offsets ``2^15`` past
+       the old R0 in the next cycle are read against the new R0, with
+       ``N_ROUNDS = 0`` and ``N_ROUNDS > 0``
      - ``dec_rounds_together_*`` (``dv/dec/rounds/README.rst``)
    * - A sequencer's real result stream
      - ``dec_system_small``

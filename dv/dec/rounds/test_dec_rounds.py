@@ -13,11 +13,14 @@ from dec_model import regmap as rm
 N_ROUNDS = 8
 PERIOD = 100
 DATA_CYCLE = 850
-FILL_CYCLE = 330
+FILL_LAG = 30
+FILL_CYCLE = 3 * PERIOD + FILL_LAG
 MARGIN = 10
 HANG_CYCLES = 1000
 TIMEOUT = 400
 CASE_CYCLES = 6000
+TEST_CYCLES = 60_000
+HALF = rm.SEQ_MOD // 2
 
 
 def exact_timing():
@@ -55,6 +58,27 @@ def fill_plan(qmap, session, rng, a, b, lag):
     return plan
 
 
+def advance_plan(qmap, session, rng, a, first, advance):
+    """a loses rounds first to first + advance - 2 and sends round first + advance - 1
+    FILL_LAG cycles after the others, which completes `advance` rounds together.
+    Returns the plan and the cycle of a's record."""
+    plan = Plan(qmap, session, rng, exact_timing())
+    last = first + advance - 1
+    for r in range(first, last):
+        plan.remove(a, r)
+    cycle = last * PERIOD + FILL_LAG
+    assert plan.move(a, last, cycle) == cycle, "a's completing record not in its cycle"
+    return plan, cycle
+
+
+def add_exact(plan, cycle, q, r, state):
+    """Add a record of offset r in exactly `cycle`. Returns (qubit, sequence number, cycle)."""
+    seq = plan.seq(q, r)
+    at = plan.add(cycle, q, seq, state)
+    assert at == cycle, f"added record of qubit {q} in cycle {at}, not {cycle}"
+    return q, seq, cycle
+
+
 class RoundCase:
     """One session of the pattern, its checks against the model and their failures."""
 
@@ -71,26 +95,39 @@ class RoundCase:
         writes = [(rm.count_addr(i), 0) for i in range(rm.COUNTERS)] + [(rm.REG_ERROR, 0xFFFFFFFF)]
         await self.env.write_many(writes)
 
-    async def run(self, plan, round_timeout=0, watched=()):
+    async def run(self, plan, round_timeout=0, watched=(), added=(), n_rounds=N_ROUNDS):
         """Play the plan from START + MARGIN, wait for the end record or STOP the
-        session HANG_CYCLES after its last record, and compare the outcome."""
-        await self.env.run(self.play(plan, round_timeout, watched), max_cycles=CASE_CYCLES)
+        session HANG_CYCLES after its last record, and compare the outcome. With
+        n_rounds 0 the session is stopped once quiet after its last record."""
+        await self.env.run(self.play(plan, round_timeout, watched, added, n_rounds), max_cycles=CASE_CYCLES)
 
-    async def play(self, plan, round_timeout, watched):
+    async def play(self, plan, round_timeout, watched, added, n_rounds):
         env = self.env
         await self.clear_counters()
         self.before = counters(env)
-        start, number = await begin(env, plan.qmap, plan.session.basis, N_ROUNDS, round_timeout)
+        start, number = await begin(env, plan.qmap, plan.session.basis, n_rounds, round_timeout)
         self.number = number
+
+        # Planned cycles of the records whose cycles are checked
         keys = {}
         for q, r in watched:
             source, slot = plan.qmap.tone[q]
-            keys[(source, slot, plan.seq(q, r))] = (q, r)
+            seq = plan.seq(q, r)
+            keys[(source, slot, seq)] = (f"qubit {q} round {r}", plan.where(q, seq)[0])
+        for q, seq, cycle in added:
+            source, slot = plan.qmap.tone[q]
+            keys[(source, slot, seq)] = (f"qubit {q} offset {(seq - plan.qmap.seq[q]) % rm.SEQ_MOD}", cycle)
         env.sources.monitor.watch(keys)
         # A transfer planned for cycle c is taken in cycle offset + c + 1
         offset = await play_plan(env, plan, start, margin=MARGIN - 1) + 1
         env.log.info(f"{self.label}: session {number}, START in cycle {start}, t0 = {offset},"
                      f" records up to t0 + {plan.schedule.last_cycle}")
+
+        # End an unbounded session by STOP once its records are in
+        if n_rounds == 0:
+            await env.to_edge(offset + plan.schedule.last_cycle + 1)
+            await env.wait_quiet()
+            await env.stop_session()
 
         # Wait for the end record, and STOP a session that hangs
         ends = env.record_board.ends
@@ -106,12 +143,11 @@ class RoundCase:
             item = await env.wait_end(number)
 
         # Cycles in which the records of the pattern were taken
-        for key, (q, r) in keys.items():
+        for key, (name, planned) in keys.items():
             taken = env.sources.monitor.watched.get(key)
-            planned = plan.where(q, key[2])[0]
             assert taken == offset + planned, \
-                f"{self.label}: qubit {q} round {r} taken in cycle {taken}, planned t0 + {planned}"
-            env.log.info(f"{self.label}: qubit {q} round {r} taken in cycle {taken} (t0 + {taken - offset})")
+                f"{self.label}: {name} taken in cycle {taken}, planned t0 + {planned}"
+            env.log.info(f"{self.label}: {name} taken in cycle {taken} (t0 + {taken - offset})")
         await self.compare(item)
 
     async def compare(self, item):
@@ -179,14 +215,66 @@ class RoundsTogetherSequence(DecSequence):
             every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
             others = [q for q in every if q not in (a, b)]
             again = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
-            for lag, q in enumerate(again, 1):
-                at = plan.add(FILL_CYCLE + lag, q, plan.seq(q, 3), plan.state(q, 3))
-                assert at == FILL_CYCLE + lag, f"repeated record of qubit {q} in cycle {at}"
+            added = [add_exact(plan, FILL_CYCLE + lag, q, 3, plan.state(q, 3)) for lag, q in enumerate(again, 1)]
             env.log.info(f"{case.label}: qubits {again} at t0 + {FILL_CYCLE + 1} to {FILL_CYCLE + 4}")
-            await case.run(plan, watched=((a, 3), (b, 7)))
+            await case.run(plan, watched=((a, 3), (b, 7)), added=added)
             case.expect(STALE=4, DUPLICATE=0, EARLY=0, MISSING=6)
             expect_flags(env, case.number, present=("STALE", "MISSING"), absent=("DUPLICATE", "EARLY"))
             cases.append(case)
+
+        async def stale_after_advance():
+            # Repeats of the first three completed rounds in the next cycle, where
+            # they meet the new R0, and one more two cycles after a's record
+            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+            for first, advance in ((0, 4), (2, 3)):
+                case = RoundCase(env, f"rounds {first} to {first + 2} repeated after rounds {first} to"
+                                      f" {first + advance - 1} completed")
+                qmap = new_map(env, rng)
+                a = every[int(rng.integers(len(every)))]
+                plan, fill = advance_plan(qmap, quiet_session(geom, 1), rng, a, first, advance)
+                others = [q for q in every if q != a]
+                again = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+                added = [add_exact(plan, fill + 1, q, first + n, plan.state(q, first + n))
+                         for n, q in enumerate(again[:3])]
+                added.append(add_exact(plan, fill + 2, again[3], first + 1, plan.state(again[3], first + 1)))
+                env.log.info(f"{case.label}: a is qubit {a}, a's record at t0 + {fill}, repeats of rounds"
+                             f" {first} to {first + 2} by qubits {again[:3]} at t0 + {fill + 1} and of round"
+                             f" {first + 1} by qubit {again[3]} at t0 + {fill + 2}")
+                await case.run(plan, watched=((a, first + advance - 1),), added=added)
+                case.expect(STALE=4, DUPLICATE=0, EARLY=0, MISSING=advance - 1)
+                expect_flags(env, case.number, present=("STALE",), absent=("DUPLICATE", "EARLY", "STOPPED"))
+                cases.append(case)
+
+        async def far_after_advance():
+            # Offsets R0 + 2^15 + i read as far behind the old R0. Once R0 has moved
+            # past R0 + i they read as far ahead, which is EARLY in an unbounded
+            # session and beyond N_ROUNDS otherwise.
+            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+            combinations = [(0, (0, 1), (2, 2), (1, 3), (3, 4)), (N_ROUNDS, (0, 1), (1, 3), (4, 4))]
+            for n_rounds, *pairs in combinations:
+                for first, advance in pairs:
+                    case = RoundCase(env, f"offsets {first} + 2^15 + i, R0 {first} to {first + advance},"
+                                          f" N_ROUNDS {n_rounds}")
+                    qmap = new_map(env, rng)
+                    a = every[int(rng.integers(len(every)))]
+                    plan, fill = advance_plan(qmap, quiet_session(geom, 1), rng, a, first, advance)
+                    others = [q for q in every if q != a]
+                    far = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+                    added = [add_exact(plan, fill + 1, q, first + HALF + i, 1) for i, q in enumerate(far)]
+                    env.log.info(f"{case.label}: a is qubit {a}, a's record at t0 + {fill}, offsets"
+                                 f" {first} + 2^15 + i from qubits {far} at t0 + {fill + 1}")
+                    await case.run(plan, watched=((a, first + advance - 1),), added=added, n_rounds=n_rounds)
+                    early = 0 if n_rounds else min(advance, len(far))
+                    case.expect(EARLY=early, STALE=0, DUPLICATE=0, MISSING=advance - 1)
+                    flagged = ("EARLY",) if early else ()
+                    end = expect_flags(env, case.number, present=flagged,
+                                       absent=("STALE", "DUPLICATE") + (() if early else ("EARLY",)))
+                    if n_rounds:
+                        assert end.rounds == n_rounds and end.outcome_valid, f"{case.label}: the model ends {end}"
+                    else:
+                        assert end.flags >> rm.FLAG_STOPPED & 1 and end.rounds == N_ROUNDS, \
+                            f"{case.label}: the model ends {end}"
+                    cases.append(case)
 
         async def timeout_fill():
             # A data error before round 7 changes b's bit in round 7 only, so a fill
@@ -212,6 +300,8 @@ class RoundsTogetherSequence(DecSequence):
         async def steps():
             await lagged_records()
             await repeated_records()
+            await stale_after_advance()
+            await far_after_advance()
             await timeout_fill()
             for case in cases:
                 env.log.info(f"case {case.label}: {'pass' if not case.failures else 'FAIL'}"
@@ -221,13 +311,15 @@ class RoundsTogetherSequence(DecSequence):
             await env.finish("rounds_together")
             assert not failed, f"cases failed: {failed}"
 
-        await env.run(steps(), max_cycles=30_000)
+        await env.run(steps(), max_cycles=TEST_CYCLES)
 
 
 @pyuvm.test()
 class rounds_together(DecTest):
     """One record completes rounds 0 to 3 at once. A round-7 record one to twelve
     cycles later is placed, a repeated record of round 3 is STALE, and with a
-    round timeout the placed bit, not a fill, goes into the detector rows."""
+    round timeout the placed bit, not a fill, goes into the detector rows. In the
+    cycle after a record that completes one to four rounds, repeats of those rounds
+    are STALE, and offsets 2^15 past the old R0 are read against the new R0."""
 
     sequence = RoundsTogetherSequence
