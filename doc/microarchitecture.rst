@@ -279,11 +279,7 @@ Registers to units
 
 ``etq_regs`` raises ``o_start`` or ``o_stop`` for one cycle in cycle ``A + 1``
 after the CTRL write accepted in ``A``, and ``o_push_valid`` for one cycle
-after an accepted PUSH3 to a queue that was not full. A write of PUSH0 to
-PUSH2 reaches the push staging one cycle after its acceptance, which no
-access can see, because the next write is accepted two cycles later at the
-earliest. This keeps the write valid input off the enables of the staging
-flops. It holds the live
+after an accepted PUSH3 to a queue that was not full. It holds the live
 discriminator sets, the live branch table and the waveform tables in flops and
 drives them to the units. Event inputs are one-cycle pulses, one bit per
 source.

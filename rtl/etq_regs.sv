@@ -120,7 +120,6 @@ module etq_regs
   localparam int CTRL_START = 0;
   localparam int CTRL_STOP = 1;
   localparam int PUSH_STAGED = 3;
-  localparam int STAGE_IDX_W = $clog2(PUSH_STAGED);
   localparam int WAVE_ACT_HALF = MAX_DRIVE / 2;
   localparam int THR_HI_W = THR_W - AXI_DATA_W;
   localparam int WAVE_LEN_LSB = 16;
@@ -267,9 +266,6 @@ module etq_regs
 
   // Queues
   logic          [       N_QUEUES-1:0][  PUSH_STAGED-1:0][AXI_DATA_W-1:0] push_stage_r;
-  logic          [       N_QUEUES-1:0]                                    stage_write_r;
-  logic          [    STAGE_IDX_W-1:0]                                    stage_lane_r;
-  logic          [     AXI_DATA_W-1:0]                                    stage_data_r;
   logic          [     MAX_QUEUES-1:0][  PUSH_STAGED-1:0][AXI_DATA_W-1:0] push_stage_all;
   logic          [     MAX_QUEUES-1:0]                                    queue_full_all;
   logic                                                                   push3;
@@ -481,14 +477,7 @@ module etq_regs
 
   assign o_wave_table = wave_r;
 
-  // Stage push words a cycle after their write, discarded by CLEAR and by a STOP that ends
-  // the run. The next write is accepted two cycles later at the earliest, so no PUSH3, CLEAR
-  // or STOP sees the delay, and the write valid input stays off the wide staging enables.
-  always_ff @(posedge i_clk) begin
-    stage_lane_r <= write_field[STAGE_IDX_W-1:0];
-    stage_data_r <= write_data;
-  end
-
+  // Stage push words, discarded by CLEAR and by a STOP that ends the run
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     logic select;
     logic clear;
@@ -499,13 +488,12 @@ module etq_regs
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         push_stage_r[q]  <= '0;
-        stage_write_r[q] <= 1'b0;
         queue_clear_r[q] <= 1'b0;
       end else begin
         queue_clear_r[q] <= clear;
-        stage_write_r[q] <= select && write_field < FIELD_PUSH3;
         if (clear || run_stop) push_stage_r[q] <= '0;
-        else if (stage_write_r[q]) push_stage_r[q][stage_lane_r] <= stage_data_r;
+        else if (select && write_field < FIELD_PUSH3)
+          push_stage_r[q][write_field[1:0]] <= write_data;
       end
     end
   end
@@ -670,10 +658,6 @@ module etq_regs
         read_access_r.env
       }
   ));
-  // A staged word lands before the next write
-  a_stage_before_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_write_r != '0 |-> !write);
-
   a_run_stop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_stop |=> !run_stop [* 2]);
 
