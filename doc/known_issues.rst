@@ -48,15 +48,31 @@ Targets not met
        cores) ``branch_cover`` took 304 s of its 420 s time-out. Every other
        proof took 182 s or less. The settings tried on it are listed in
        ``doc/formal.rst``.
-   * - Worst setup slack of the large sequencer build
-     - Two runs of ``make synth-large`` at commit 2ef573d, whose sequencer
-       RTL differs from release 1.0's only in the BUILD version, gave -34 ps
-       of worst setup slack at the slow corner, over 48 endpoints. The path
-       runs from a tone's settings register (``cfg_fixed_r`` in
-       ``etq_tone_results``) through 19 cells to the input register of its
-       fixed-path discriminator. Earlier runs of nearly the same RTL gave
-       27 ps. The small build gave 16 ps, and the ``tone_results`` and
-       ``discriminator`` layout units meet their clock.
+   * - Worst setup slack of both sequencer builds
+     - ``make synth`` at commit 5c67e9a missed the clock at the slow corner
+       in both sequencer builds. The large build gave -23 ps over 63 endpoints, on paths of 17
+       cells from the held outcome of the branch unit (``hold_r``) to the
+       main slots of the drive queues, with 0 ps on one path inside a drive
+       queue. The small build gave -8 ps over 87 endpoints, on paths of 14
+       cells from the AXI4-Lite write valid input to the push staging of the
+       register file. The RTL of release 1.0 gave 27 ps and 82 ps, and the
+       large build at commit 2ef573d gave -34 ps on another path, to the
+       fixed-path discriminator input. Two attempts did not meet the clock.
+       Writing the push staging a cycle after the register write removed the
+       small build's path, but ``make synth`` then failed by 80 ps (a tone's
+       settings to its fixed discriminator) and 107 ps (the branch outcome to
+       the drive queues), so that change was not kept. With that change, the
+       same synthesis at high effort (from a copy of the synthesis script)
+       gave 72 ps in the small build and -251 ps in the large build, on the
+       branch outcome path, so that setting was not kept either. The
+       summary's worst slack is taken before any repair, while synthesis
+       leaves the buffering of nets of high fan-out to the layout, and the
+       figure moves by tens of picoseconds from one build of nearly the same
+       sources to the next. Synthesis's own estimate of the layout met the
+       clock in every one of these runs. Each layout unit on these paths
+       meets the clock at both corners against the port budgets
+       (``make pnr``), but the branch outcome path between units is not laid
+       out.
 
 Failing tests
 -------------
@@ -112,10 +128,10 @@ Weaknesses
        discriminator per tone and the 16-record staging add more state. The
        small build grew from 97,886 to 125,596 registers (``make synth``).
    * - Setup margin
-     - ``make synth`` meets the clock in the small build with 16 ps and
-       misses it in the large build by 34 ps (above), and runs of the same
-       sources have differed by up to 60 ps, so a small change can bring
-       back a failing path or remove one.
+     - ``make synth`` misses the clock by 8 ps in the small build and by
+       23 ps in the large build (above), and runs of nearly the same sources
+       have differed by up to 60 ps and failed on different paths, so a small
+       change can bring back a failing path or remove one.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
        and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
@@ -179,9 +195,8 @@ Weaknesses
        ``syn/etq.sdc`` on its ports, so the paths between units are timed
        against those budgets and not as they run in the whole block. The
        readout line and the top module add only port registers and gating to
-       the units and are not laid out alone. The sequencer needs about 18,000
-       hold buffers, where the flow's hold repair reached its buffer limit
-       once, and the endpoints behind that count were not analysed.
+       the units and are not laid out alone. The sequencer needs about 14,000
+       hold buffers, and the endpoints behind that count were not analysed.
    * - Gate-level simulation
      - ``make gatesim`` runs the small build's netlist with no delays, checks
        its ports only (the RTL checkers bind into modules that a flat netlist
