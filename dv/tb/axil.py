@@ -82,6 +82,44 @@ def _drain(channel):
         channel.recv_nowait()
 
 
+async def pin_read(dut, addr):
+    """Offer a read on the pins from the current cycle and return after the edge that takes it."""
+    dut.i_s_axil_araddr.value = addr
+    dut.i_s_axil_arprot.value = 0
+    dut.i_s_axil_arvalid.value = 1
+    for _ in range(HANDSHAKE_LIMIT + 1):
+        await RisingEdge(dut.i_clk)
+        if value_of(dut.o_s_axil_arready) == 1:
+            dut.i_s_axil_arvalid.value = 0
+            return
+    raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+
+
+async def pin_write(dut, addr, data, every_edge=None):
+    """Offer a write on the pins from the current cycle and return after the edge that takes
+    the later of its AW and W. `every_edge` runs after each edge."""
+    dut.i_s_axil_awaddr.value = addr
+    dut.i_s_axil_awprot.value = 0
+    dut.i_s_axil_awvalid.value = 1
+    dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
+    dut.i_s_axil_wstrb.value = 0xF
+    dut.i_s_axil_wvalid.value = 1
+    aw_done = w_done = False
+    for _ in range(HANDSHAKE_LIMIT + 1):
+        await RisingEdge(dut.i_clk)
+        if every_edge is not None:
+            every_edge()
+        if not aw_done and value_of(dut.o_s_axil_awready) == 1:
+            aw_done = True
+            dut.i_s_axil_awvalid.value = 0
+        if not w_done and value_of(dut.o_s_axil_wready) == 1:
+            w_done = True
+            dut.i_s_axil_wvalid.value = 0
+        if aw_done and w_done:
+            return
+    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+
+
 class AxilDriver(uvm_driver):
     """Carries out register items with an AxiLiteMaster, or on the pins."""
 
@@ -145,16 +183,7 @@ class AxilDriver(uvm_driver):
     async def raw_read(self, addr):
         """One read driven on the pins from the current cycle."""
         dut = self.dut
-        dut.i_s_axil_araddr.value = addr
-        dut.i_s_axil_arprot.value = 0
-        dut.i_s_axil_arvalid.value = 1
-        for _ in range(HANDSHAKE_LIMIT + 1):
-            await RisingEdge(dut.i_clk)
-            if value_of(dut.o_s_axil_arready) == 1:
-                dut.i_s_axil_arvalid.value = 0
-                break
-        else:
-            raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+        await pin_read(dut, addr)
         for _ in range(HANDSHAKE_LIMIT + 1):
             await RisingEdge(dut.i_clk)
             if value_of(dut.o_s_axil_rvalid) == 1 and value_of(dut.i_s_axil_rready) == 1:
@@ -173,27 +202,8 @@ class AxilDriver(uvm_driver):
         accepted = []
         responses = self.monitor.responses
         for addr, data in writes:
-            dut.i_s_axil_awaddr.value = addr
-            dut.i_s_axil_awprot.value = 0
-            dut.i_s_axil_awvalid.value = 1
-            dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
-            dut.i_s_axil_wstrb.value = 0xF
-            dut.i_s_axil_wvalid.value = 1
-            aw_done = w_done = False
-            waited = 0
-            while not (aw_done and w_done):
-                await RisingEdge(dut.i_clk)
-                # The master's B queue holds two responses, so take them as they come
-                _drain(self.master.write_if.b_channel)
-                waited += 1
-                if not aw_done and value_of(dut.o_s_axil_awready) == 1:
-                    aw_done = True
-                    dut.i_s_axil_awvalid.value = 0
-                if not w_done and value_of(dut.o_s_axil_wready) == 1:
-                    w_done = True
-                    dut.i_s_axil_wvalid.value = 0
-                if waited > HANDSHAKE_LIMIT:
-                    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+            # The master's B queue holds two responses, so take them as they come
+            await pin_write(dut, addr, data, lambda: _drain(self.master.write_if.b_channel))
             accepted.append(self.clock.edge())
         waited = 0
         while self.monitor.responses < responses + len(writes):

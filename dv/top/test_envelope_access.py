@@ -5,9 +5,10 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from base_test import TopSequence, TopTest
-from env import HANDSHAKE_LIMIT, _int
+from env import _int
 from model import regmap as rm
 from model.player import GROUP_READ_LEAD, BankHold
+from tb.axil import pin_read, pin_write
 from test_control_lib import (BUILD, H, check_all, envelope_writes, push_instr, read_many, rng_for,
                               smooth_envelope, write_many)
 
@@ -434,41 +435,16 @@ def hold_run(env, hold, starts, group=0, length=MEET_LENGTH):
 
 async def offer_read(env, cycle, addr):
     """Drive a read on the pins so that it can be accepted in `cycle`. Returns the cycle of its AR handshake."""
-    dut = env.dut
     await env.to_edge(cycle - 1)
-    dut.i_s_axil_araddr.value = addr
-    dut.i_s_axil_arprot.value = 0
-    dut.i_s_axil_arvalid.value = 1
-    for _ in range(HANDSHAKE_LIMIT):
-        await RisingEdge(dut.i_clk)
-        if _int(dut.o_s_axil_arready) == 1:
-            dut.i_s_axil_arvalid.value = 0
-            return env.edge()
-    raise RuntimeError(f"read {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+    await pin_read(env.dut, addr)
+    return env.edge()
 
 
 async def offer_write(env, cycle, addr, data):
     """Drive a write on the pins so that it can be accepted in `cycle`. Returns the cycle of acceptance."""
-    dut = env.dut
     await env.to_edge(cycle - 1)
-    dut.i_s_axil_awaddr.value = addr
-    dut.i_s_axil_awprot.value = 0
-    dut.i_s_axil_awvalid.value = 1
-    dut.i_s_axil_wdata.value = data & 0xFFFFFFFF
-    dut.i_s_axil_wstrb.value = 0xF
-    dut.i_s_axil_wvalid.value = 1
-    aw_done = w_done = False
-    for _ in range(HANDSHAKE_LIMIT):
-        await RisingEdge(dut.i_clk)
-        if _int(dut.o_s_axil_awready) == 1:
-            aw_done = True
-            dut.i_s_axil_awvalid.value = 0
-        if _int(dut.o_s_axil_wready) == 1:
-            w_done = True
-            dut.i_s_axil_wvalid.value = 0
-        if aw_done and w_done:
-            return env.edge()
-    raise RuntimeError(f"write {addr:#07x} not accepted within {HANDSHAKE_LIMIT} cycles")
+    await pin_write(env.dut, addr, data)
+    return env.edge()
 
 
 class Meeting:
