@@ -217,7 +217,7 @@ Abstractions
 Results
 -------
 
-.. list-table:: Run of ``make formal`` with ``FORMAL_JOBS=8`` at commit ab5ae4e, eight proofs at a time on 8 cores with nothing else running
+.. list-table:: Run of ``make formal`` with ``FORMAL_JOBS=8`` inside ``.ci/run`` on a clean clone at commit 45ca443, eight proofs at a time on 8 cores
    :header-rows: 1
 
    * - Proof
@@ -225,67 +225,67 @@ Results
      - Seconds
    * - ``boxcar``
      - PASS
-     - 182
+     - 141
    * - ``branch``
      - PASS
-     - 169
+     - 136
    * - ``branch_cover``
      - PASS
-     - 304
+     - 221
    * - ``dec_ctrl``
      - PASS
-     - 3
+     - 2
    * - ``dec_ctrl_limit``
      - PASS
-     - 2
+     - 1
    * - ``dec_frame``
      - PASS
-     - 21
+     - 14
    * - ``dec_out``
      - PASS
-     - 6
+     - 3
    * - ``dec_rounds``
      - PASS
-     - 57
+     - 89
    * - ``dec_rounds_data``
      - PASS
-     - 22
+     - 21
    * - ``queues``
      - PASS
-     - 138
+     - 108
    * - ``regs_axi``
      - PASS
-     - 2
+     - 1
    * - ``result_stream_cover``
      - PASS
-     - 8
+     - 5
    * - ``result_stream_handshake``
      - PASS
-     - 16
+     - 8
    * - ``result_stream_tone0``
      - PASS
-     - 50
+     - 29
    * - ``result_stream_tone1``
      - PASS
-     - 45
+     - 24
    * - ``timebase_cover``
      - PASS
-     - 10
+     - 6
    * - ``timebase_state``
      - PASS
-     - 10
+     - 4
    * - ``timebase_word``
      - PASS
-     - 10
+     - 7
    * - ``tone_results``
      - PASS
-     - 136
+     - 121
    * - ``tone_results_cover``
      - PASS
-     - 19
+     - 12
 
-The 20 proofs took 1,172 CPU seconds in all. ``branch_cover`` took 304 s of
-its 420 s time-out, and every other proof 182 s or less. CI runs one proof
+The 20 proofs took 950 CPU seconds in all. ``branch_cover`` took 221 s of
+its 420 s time-out, and every other proof 141 s or less. CI runs one proof
 per core, so its wall time cannot be less than that of the longest proof.
 
 The result stream and timebase proofs were split by their checks, as above.

@@ -30,31 +30,29 @@ Targets not met
        list misses, as both builds share every source line.
    * - Half the CI cost
      - CI's CPU seconds were to come down to half of the 15,018 s that
-       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. On this
-       machine (8 cores) the same commit took 153 s in lint and 7,921 s in
-       test while other work shared it, and its test job then stopped on
-       wall-clock time-outs. The last run at the release's sources took
-       11,353 CPU seconds (lint 248, test 7,822, elab 4, mutants 828,
-       coverage 1,279, formal 1,172), so about 76% of the first
-       figure, although it also holds the decoder's coverage, proofs and
-       closure tests. The coverage list, the Verilator runtime, the proofs
-       and the testbenches were made cheaper, but the simulator's own
-       evaluation of the design takes about two thirds of every test run,
-       and no test, seed or run length was cut. On two cores up to two times
-       slower than these, such a run would take about 190 minutes,
-       longer than CI's 120.
+       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. The last run
+       of ``.ci/run`` on a clean clone, at commit 45ca443 on 8 cores of this
+       machine, took 6,424 CPU seconds (lint 192, test 3,744, elab 3,
+       mutants 464, coverage 1,071, formal 950). The same test job took
+       7,822 CPU seconds at commit ab5ae4e on an earlier machine of this
+       kind, so machines differ in speed, and commit 1ea37f3 was not run on
+       this one, so the two figures do not show the saving. On two cores two
+       times slower than these, the last run would take about 107 minutes,
+       close to CI's 120. The simulator's own evaluation of the design takes
+       about two thirds of every test run, and no test, seed or run length
+       was cut.
    * - Every proof within half its time-out
-     - In the last run of ``make formal`` (eight proofs at a time on 8
-       cores) ``branch_cover`` took 304 s of its 420 s time-out. Every other
-       proof took 182 s or less. The settings tried on it are listed in
-       ``doc/formal.rst``.
+     - In the last run of ``make formal`` inside ``.ci/run`` (eight proofs at
+       a time on 8 cores) ``branch_cover`` took 221 s of its 420 s time-out.
+       Every other proof took 141 s or less. The settings tried on it are
+       listed in ``doc/formal.rst``.
    * - Worst setup slack of both sequencer builds
-     - ``make synth`` at commit 5c67e9a missed the clock at the slow corner
-       in both sequencer builds. The large build gave -23 ps over 63 endpoints, on paths of 17
-       cells from the held outcome of the branch unit (``hold_r``) to the
-       main slots of the drive queues, with 0 ps on one path inside a drive
-       queue. The small build gave -8 ps over 87 endpoints, on paths of 14
-       cells from the AXI4-Lite write valid input to the push staging of the
+     - ``make synth`` at commit 5c67e9a missed the clock at the slow corner in
+       both sequencer builds. The large build gave -23 ps over 63 endpoints, on
+       paths of 17 cells from the held outcome of the branch unit (``hold_r``)
+       to the main slots of the drive queues, with 0 ps on one path inside a
+       drive queue. The small build gave -8 ps over 87 endpoints, on paths of
+       14 cells from the AXI4-Lite write valid input to the push staging of the
        register file. The RTL of release 1.0 gave 27 ps and 82 ps, and the
        large build at commit 2ef573d gave -34 ps on another path, to the
        fixed-path discriminator input. Two attempts did not meet the clock.
@@ -62,17 +60,16 @@ Targets not met
        small build's path, but ``make synth`` then failed by 80 ps (a tone's
        settings to its fixed discriminator) and 107 ps (the branch outcome to
        the drive queues), so that change was not kept. With that change, the
-       same synthesis at high effort (from a copy of the synthesis script)
-       gave 72 ps in the small build and -251 ps in the large build, on the
-       branch outcome path, so that setting was not kept either. The
-       summary's worst slack is taken before any repair, while synthesis
-       leaves the buffering of nets of high fan-out to the layout, and the
-       figure moves by tens of picoseconds from one build of nearly the same
-       sources to the next. Synthesis's own estimate of the layout met the
-       clock in every one of these runs. Each layout unit on these paths
-       meets the clock at both corners against the port budgets
-       (``make pnr``), but the branch outcome path between units is not laid
-       out.
+       same synthesis at high effort (from a copy of the synthesis script) gave
+       72 ps in the small build and -251 ps in the large build, on the branch
+       outcome path, so that setting was not kept either. The summary's worst
+       slack is taken before any repair, while synthesis leaves the buffering
+       of nets of high fan-out to the layout, and the figure moves by tens of
+       picoseconds from one build of nearly the same sources to the next.
+       Synthesis's own estimate of the layout met the clock in every one of
+       these runs. Each layout unit on these paths meets the clock at both
+       corners against the port budgets (``make pnr``), but the branch outcome
+       path between units is not laid out.
 
 Failing tests
 -------------

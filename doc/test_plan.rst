@@ -367,10 +367,8 @@ Results
 -------
 
 These figures come from the runs of ``make coverage`` inside a run of
-``.ci/run`` on a clean clone, on eight cores, at commit ab5ae4e. All 28 runs
-passed. The check of that run failed on the covers of a bound rule checker,
-which the coverage script no longer placed, and the mended script gave these
-figures from the same runs.
+``.ci/run`` on a clean clone, on eight cores, at commit 45ca443. All 29 runs
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -380,19 +378,19 @@ figures from the same runs.
      - Result
      - Target
    * - Sequencer lines of ``rtl/*.sv``
-     - 1,341 of 1,341 (100.0%)
+     - 1,346 of 1,346 (100.0%)
      - 90%
    * - Sequencer branches of ``rtl/*.sv``
-     - 447 of 447 (100.0%)
+     - 443 of 443 (100.0%)
      - 90%
    * - Sequencer cover points
      - 181 of 181 hit
      - All
    * - Decoder lines, small build
-     - 412 of 412 (100.0%)
+     - 458 of 458 (100.0%)
      - 90%
    * - Decoder branches, small build
-     - 230 of 230 (100.0%)
+     - 244 of 244 (100.0%)
      - 90%
    * - Decoder cover points, small build
      - 48 of 48 hit
