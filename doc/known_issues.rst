@@ -30,21 +30,23 @@ Targets not met
        list misses, as both builds share every source line.
    * - Half the CI cost
      - CI's CPU seconds were to come down to half of the 15,018 s that
-       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. The last run
-       of ``.ci/run`` on a clean clone, at commit 45ca443 on 8 cores of this
+       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. A run of
+       ``.ci/run`` on a clean clone, at commit 45ca443 on 8 cores of this
        machine, took 6,424 CPU seconds (lint 192, test 3,744, elab 3,
-       mutants 464, coverage 1,071, formal 950). The same test job took
+       mutants 464, coverage 1,071, formal 950), and the next one, at commit
+       8c9411f, took 7,386. The same test job took
        7,822 CPU seconds at commit ab5ae4e on an earlier machine of this
        kind, so machines differ in speed, and commit 1ea37f3 was not run on
-       this one, so the two figures do not show the saving. On two cores two
-       times slower than these, the last run would take about 107 minutes,
-       close to CI's 120. The simulator's own evaluation of the design takes
+       this one, so the figures do not show the saving. On two cores two
+       times slower than these, the two runs would take about 107 and 123
+       minutes, around CI's 120. The simulator's own evaluation of the design takes
        about two thirds of every test run, and no test, seed or run length
        was cut.
    * - Every proof within half its time-out
-     - In the last run of ``make formal`` inside ``.ci/run`` (eight proofs at
-       a time on 8 cores) ``branch_cover`` took 221 s of its 420 s time-out.
-       Every other proof took 141 s or less. The settings tried on it are
+     - In the last two runs of ``make formal`` inside ``.ci/run`` (eight
+       proofs at a time on 8 cores, commits 45ca443 and 8c9411f)
+       ``branch_cover`` took 221 s and 246 s of its 420 s time-out. Every
+       other proof took 163 s or less. The settings tried on it are
        listed in ``doc/formal.rst``.
    * - Worst setup slack of both sequencer builds
      - ``make synth`` at commit 5c67e9a missed the clock at the slow corner in
