@@ -34,11 +34,15 @@ def quiet_session(geom, basis):
     return ErrorSession(geom, basis, N_ROUNDS, anc, [0] * geom.n_data, 0)
 
 
+def ancillas(geom):
+    """Every ancilla qubit, X then Z."""
+    return [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+
+
 def pick_pair(env, qmap, rng, late=None):
     """Ancilla a, which completes rounds 0 to 3 with one record, and ancilla b on
     another source, which sends its round-7 record soon after."""
-    geom = env.geom
-    every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
+    every = ancillas(env.geom)
     if late is None:
         late = every[int(rng.integers(len(every)))]
     others = [q for q in every if qmap.tone[q][0] != qmap.tone[late][0]]
@@ -69,6 +73,19 @@ def advance_plan(qmap, session, rng, a, first, advance):
     cycle = last * PERIOD + FILL_LAG
     assert plan.move(a, last, cycle) == cycle, "a's completing record not in its cycle"
     return plan, cycle
+
+
+def advance_case(env, rng, every, label, first, advance):
+    """A case whose ancilla a completes rounds first to first + advance - 1 with one
+    record, and four other ancillas to send more records after it. Returns the case,
+    a, its plan, the cycle of a's record and the four ancillas."""
+    case = RoundCase(env, label)
+    qmap = new_map(env, rng)
+    a = every[int(rng.integers(len(every)))]
+    plan, fill = advance_plan(qmap, quiet_session(env.geom, 1), rng, a, first, advance)
+    others = [q for q in every if q != a]
+    picked = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+    return case, a, plan, fill, picked
 
 
 def add_exact(plan, cycle, q, r, state):
@@ -188,6 +205,7 @@ class RoundsTogetherSequence(DecSequence):
         rng = seeded(cocotb.RANDOM_SEED)
         await env.start()
         geom = env.geom
+        every = ancillas(geom)
         cases = []
 
         async def lagged_records():
@@ -212,7 +230,6 @@ class RoundsTogetherSequence(DecSequence):
             plan = fill_plan(qmap, quiet_session(geom, 1), rng, a, b, 8)
 
             # Send round 3 again on four other ancillas, one a cycle after a's record
-            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
             others = [q for q in every if q not in (a, b)]
             again = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
             added = [add_exact(plan, FILL_CYCLE + lag, q, 3, plan.state(q, 3)) for lag, q in enumerate(again, 1)]
@@ -225,15 +242,10 @@ class RoundsTogetherSequence(DecSequence):
         async def stale_after_advance():
             # Repeats of the first three completed rounds in the next cycle, where
             # they meet the new R0, and one more two cycles after a's record
-            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
             for first, advance in ((0, 4), (2, 3)):
-                case = RoundCase(env, f"rounds {first} to {first + 2} repeated after rounds {first} to"
-                                      f" {first + advance - 1} completed")
-                qmap = new_map(env, rng)
-                a = every[int(rng.integers(len(every)))]
-                plan, fill = advance_plan(qmap, quiet_session(geom, 1), rng, a, first, advance)
-                others = [q for q in every if q != a]
-                again = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+                label = (f"rounds {first} to {first + 2} repeated after rounds {first} to"
+                         f" {first + advance - 1} completed")
+                case, a, plan, fill, again = advance_case(env, rng, every, label, first, advance)
                 added = [add_exact(plan, fill + 1, q, first + n, plan.state(q, first + n))
                          for n, q in enumerate(again[:3])]
                 added.append(add_exact(plan, fill + 2, again[3], first + 1, plan.state(again[3], first + 1)))
@@ -249,17 +261,11 @@ class RoundsTogetherSequence(DecSequence):
             # Offsets R0 + 2^15 + i read as far behind the old R0. Once R0 has moved
             # past R0 + i they read as far ahead, which is EARLY in an unbounded
             # session and beyond N_ROUNDS otherwise.
-            every = [ancilla(geom, t, k) for t in (0, 1) for k in range(geom.n_stab)]
             combinations = [(0, (0, 1), (2, 2), (1, 3), (3, 4)), (N_ROUNDS, (0, 1), (1, 3), (4, 4))]
             for n_rounds, *pairs in combinations:
                 for first, advance in pairs:
-                    case = RoundCase(env, f"offsets {first} + 2^15 + i, R0 {first} to {first + advance},"
-                                          f" N_ROUNDS {n_rounds}")
-                    qmap = new_map(env, rng)
-                    a = every[int(rng.integers(len(every)))]
-                    plan, fill = advance_plan(qmap, quiet_session(geom, 1), rng, a, first, advance)
-                    others = [q for q in every if q != a]
-                    far = [others[int(i)] for i in rng.choice(len(others), 4, replace=False)]
+                    label = f"offsets {first} + 2^15 + i, R0 {first} to {first + advance}, N_ROUNDS {n_rounds}"
+                    case, a, plan, fill, far = advance_case(env, rng, every, label, first, advance)
                     added = [add_exact(plan, fill + 1, q, first + HALF + i, 1) for i, q in enumerate(far)]
                     env.log.info(f"{case.label}: a is qubit {a}, a's record at t0 + {fill}, offsets"
                                  f" {first} + 2^15 + i from qubits {far} at t0 + {fill + 1}")
