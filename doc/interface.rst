@@ -907,11 +907,14 @@ word is negative, so no command takes effect, no window opens and no pulse
 plays.
 
 START while running is ignored, except in the stop cycle. A START accepted in
-the stop cycle or while stopping is held (STATUS shows START_HELD) and is
-carried out when the drain ends, so the pre-roll begins in cycle ``A + 67``
-and ``W`` reads 0 in cycle ``A + 83``. STOP while idle, in the stop cycle or
-while stopping is ignored, and a held START stays held. A new run clears the window numbers and the result vector. NCO settings,
-registers, counters and sticky errors are kept.
+the stop cycle or while stopping, up to cycle ``A + 65``, is held (STATUS
+shows START_HELD) and is carried out when the drain ends, so the pre-roll
+begins in cycle ``A + 67`` and ``W`` reads 0 in cycle ``A + 83``. A START
+accepted in cycle ``A + 66``, the last drain cycle, is carried out as a START
+while idle, so the pre-roll begins in cycle ``A + 68`` and START_HELD is not
+shown. STOP while idle, in the stop cycle or while stopping is ignored, and a
+held START stays held. A new run clears the window numbers and the result
+vector. NCO settings, registers, counters and sticky errors are kept.
 
 Where requests meet
 -------------------
@@ -963,4 +966,5 @@ Where requests meet
    * - STOP and START in one write
      - STOP acts.
    * - START during the drain
-     - Held until the drain ends.
+     - Held until the drain ends. In the last drain cycle it acts as a START
+       while idle.

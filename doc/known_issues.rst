@@ -264,13 +264,6 @@ Weaknesses
        tests wait for the end record before the next START. For the same
        reason the model cannot give a BACKLOG that follows a STOP, whose end
        record carries both STOPPED and BACKLOG, and no test sends that case.
-   * - START in the last drain cycle
-     - The specification holds a START accepted while stopping and begins the
-       pre-roll in cycle ``A + 67``. Read from the design, a START accepted in
-       cycle ``A + 66``, the last cycle that shows STOPPING, reaches the
-       timebase after the drain has ended and acts as a START while idle, so
-       the pre-roll begins in cycle ``A + 68`` and START_HELD never shows. No
-       test accepts a START in that cycle.
    * - Decoder cases left to the small build or not simulated
      - Counter saturation at 2^32 - 1 and the wrap of ROUNDS and of the round
        fields take too many events to simulate. The closure tests of the
