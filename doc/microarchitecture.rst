@@ -286,6 +286,25 @@ source.
 
 Collisions are counted on the word of their starts, not when a unit reports
 them. For a start on word ``T`` the branch unit raises ``o_collision`` in the
+Each accepted write is also registered whole (``delayed_addr_r``,
+``delayed_data_r`` and a strobe per region), and every wide register takes
+its write from this copy in cycle ``A + 1``: the shadow sets and their
+commits, the branch table, the waveform tables, the push staging and the
+envelope staging. This keeps the AXI inputs, which arrive late in the cycle,
+off the enables of thousands of flops. Only single controls are decoded from
+the port in cycle ``A``: CTRL, IRQ_ENABLE, the ERROR and counter clears,
+CLEAR, PUSH3, SLVERR, the envelope commit strobe and the load enable of the
+copy itself. The next write is accepted in ``A + 2`` at the earliest and a
+read takes its data in the cycle after its AR handshake, so a read whose
+handshake completes after the write returns the new value, and one in the
+write's own cycle returns the old one. The commits land one cycle later than
+the write, well inside the cycles in which a unit may use either set. The
+waveform table shows a written entry on ``o_wave_table`` already in
+``A + 1``, so a start decoded there uses it, as the write timing of the pulse
+player requires. The pushed instruction (``o_push_instr``) and the held
+envelope commit are formed from the copy, which holds until the next write,
+and no write is accepted while an envelope commit waits.
+
 hand-off cycle ``T - 12``, and the player raises its own in cycle ``T - 11``,
 the cycle after the start decode. ``etq_regs_counters`` delays the branch bit
 by one cycle, ORs the two and carries the result to cycle ``T`` through

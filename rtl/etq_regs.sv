@@ -232,6 +232,19 @@ module etq_regs
   logic          [        FIELD_W-1:0]                                    write_field;
   logic                                                                   global_write;
 
+  // Writes taken a cycle late
+  logic                                                                   delayed_disc_r;
+  logic                                                                   delayed_table_r;
+  logic                                                                   delayed_queue_r;
+  logic                                                                   delayed_wave_r;
+  logic                                                                   delayed_env_r;
+  logic                                                                   delayed_stop_r;
+  logic          [    QUEUE_IDX_W-1:0]                                    delayed_queue_index_r;
+  logic          [ ENV_TOP-1:WORD_LSB]                                    delayed_addr_r;
+  logic          [     AXI_DATA_W-1:0]                                    delayed_data_r;
+  logic          [        FIELD_W-1:0]                                    delayed_field;
+  etq_wave_t                                                              delayed_wave;
+
   // Registered read
   access_t                                                                read_access_r;
   logic          [ ENV_TOP-1:WORD_LSB]                                    read_addr_r;
@@ -270,10 +283,7 @@ module etq_regs
   logic          [     MAX_QUEUES-1:0]                                    queue_full_all;
   logic                                                                   push3;
   logic                                                                   push_full;
-  logic          [    PUSH_STAGED-1:0][   AXI_DATA_W-1:0]                 push_staged;
   logic                                                                   push_valid_r;
-  logic          [    QUEUE_IDX_W-1:0]                                    push_queue_r;
-  etq_instr_t                                                             push_instr_r;
   logic          [       N_QUEUES-1:0]                                    queue_clear_r;
 
   // Envelope access
@@ -358,6 +368,44 @@ module etq_regs
   assign o_start = start_r;
   assign o_stop  = stop_r;
 
+  // Every wide register takes its write from this copy, a cycle after the write is accepted,
+  // which keeps the AXI inputs off their enables. Only single controls timed to the cycle of
+  // the write are decoded from the port. The next write comes two cycles later at the earliest
+  // and a read takes its data in the cycle after its address, so every read whose address
+  // comes after the write returns it. The copy holds until the next write, which waits for a
+  // deferred envelope commit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delayed_disc_r  <= 1'b0;
+      delayed_table_r <= 1'b0;
+      delayed_queue_r <= 1'b0;
+      delayed_wave_r  <= 1'b0;
+      delayed_env_r   <= 1'b0;
+      delayed_stop_r  <= 1'b0;
+    end else begin
+      delayed_disc_r  <= write && write_access.disc;
+      delayed_table_r <= write && write_access.tbl_shadow;
+      delayed_queue_r <= write && write_access.queues;
+      delayed_wave_r  <= write && write_access.wave;
+      delayed_env_r   <= env_write;
+      delayed_stop_r  <= run_stop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delayed_queue_index_r <= '0;
+      delayed_addr_r        <= '0;
+      delayed_data_r        <= '0;
+    end else if (write) begin
+      delayed_queue_index_r <= write_access.queue_index;
+      delayed_addr_r        <= write_addr[ENV_TOP-1:WORD_LSB];
+      delayed_data_r        <= write_data;
+    end
+  end
+
+  assign delayed_field = delayed_addr_r[BLOCK_LSB-1:WORD_LSB];
+
   // Write the interrupt enables
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) irq_enable_r <= '0;
@@ -405,22 +453,21 @@ module etq_regs
   for (genvar t = 0; t < N_TONES; t++) begin : g_disc
     logic select;
 
-    assign select = write && write_access.disc &&
-        write_addr[DISC_TOP-1:BLOCK_LSB] == TONE_IDX_W'(t);
+    assign select = delayed_disc_r && delayed_addr_r[DISC_TOP-1:BLOCK_LSB] == TONE_IDX_W'(t);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         disc_shadow_r[t] <= '0;
         disc_live_r[t]   <= '0;
       end else if (select) begin
-        case (write_field)
-          FIELD_SHIFT: disc_shadow_r[t].shift <= write_data[SHIFT_W-1:0];
-          FIELD_COEF_A: disc_shadow_r[t].coef_a <= write_data[COEF_W-1:0];
-          FIELD_COEF_B: disc_shadow_r[t].coef_b <= write_data[COEF_W-1:0];
-          FIELD_THR0_LO: disc_shadow_r[t].thr0[AXI_DATA_W-1:0] <= write_data;
-          FIELD_THR0_HI: disc_shadow_r[t].thr0[THR_W-1:AXI_DATA_W] <= write_data[THR_HI_W-1:0];
-          FIELD_THR1_LO: disc_shadow_r[t].thr1[AXI_DATA_W-1:0] <= write_data;
-          FIELD_THR1_HI: disc_shadow_r[t].thr1[THR_W-1:AXI_DATA_W] <= write_data[THR_HI_W-1:0];
+        case (delayed_field)
+          FIELD_SHIFT: disc_shadow_r[t].shift <= delayed_data_r[SHIFT_W-1:0];
+          FIELD_COEF_A: disc_shadow_r[t].coef_a <= delayed_data_r[COEF_W-1:0];
+          FIELD_COEF_B: disc_shadow_r[t].coef_b <= delayed_data_r[COEF_W-1:0];
+          FIELD_THR0_LO: disc_shadow_r[t].thr0[AXI_DATA_W-1:0] <= delayed_data_r;
+          FIELD_THR0_HI: disc_shadow_r[t].thr0[THR_W-1:AXI_DATA_W] <= delayed_data_r[THR_HI_W-1:0];
+          FIELD_THR1_LO: disc_shadow_r[t].thr1[AXI_DATA_W-1:0] <= delayed_data_r;
+          FIELD_THR1_HI: disc_shadow_r[t].thr1[THR_W-1:AXI_DATA_W] <= delayed_data_r[THR_HI_W-1:0];
           FIELD_DISC_COMMIT: disc_live_r[t] <= disc_shadow_r[t];
           default: ;
         endcase
@@ -434,14 +481,14 @@ module etq_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       table_shadow_r <= '0;
-    end else if (write && write_access.tbl_shadow) begin
-      case (write_field)
-        FIELD_MASK: table_shadow_r.mask <= write_data;
-        FIELD_VALUE: table_shadow_r.value <= write_data;
-        FIELD_ACT_ENABLE: table_shadow_r.act_enable <= write_data[MAX_DRIVE-1:0];
-        FIELD_ACT_WAVE_LO: table_shadow_r.act_wave[WAVE_ACT_HALF-1:0] <= write_data;
-        FIELD_ACT_WAVE_HI: table_shadow_r.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF] <= write_data;
-        FIELD_ENABLE: table_shadow_r.enable <= write_data[0];
+    end else if (delayed_table_r) begin
+      case (delayed_field)
+        FIELD_MASK: table_shadow_r.mask <= delayed_data_r;
+        FIELD_VALUE: table_shadow_r.value <= delayed_data_r;
+        FIELD_ACT_ENABLE: table_shadow_r.act_enable <= delayed_data_r[MAX_DRIVE-1:0];
+        FIELD_ACT_WAVE_LO: table_shadow_r.act_wave[WAVE_ACT_HALF-1:0] <= delayed_data_r;
+        FIELD_ACT_WAVE_HI: table_shadow_r.act_wave[MAX_DRIVE-1:WAVE_ACT_HALF] <= delayed_data_r;
+        FIELD_ENABLE: table_shadow_r.enable <= delayed_data_r[0];
         default: ;
       endcase
     end
@@ -451,8 +498,8 @@ module etq_regs
   for (genvar e = 0; e < TABLE_ENTRIES; e++) begin : g_entry
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) table_live_r[e] <= '0;
-      else if (write && write_access.tbl_shadow && write_field == FIELD_TABLE_COMMIT &&
-               write_data[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(e))
+      else if (delayed_table_r && delayed_field == FIELD_TABLE_COMMIT &&
+               delayed_data_r[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(e))
         table_live_r[e] <= table_shadow_r;
     end
   end
@@ -460,41 +507,47 @@ module etq_regs
   assign o_table = table_live_r;
 
   // Write the waveform tables
-  for (genvar d = 0; d < N_DRIVE; d++) begin : g_wave_channel
-    for (genvar w = 0; w < WAVES; w++) begin : g_wave
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          wave_r[d][w] <= '0;
-        end else if (write && write_access.wave &&
-                     write_addr[WAVE_TOP-1:WAVE_LSB] == CHANNEL_IDX_W'(d) &&
-                     write_addr[WAVE_LSB-1:WORD_LSB] == WAVE_IDX_W'(w)) begin
-          wave_r[d][w].start  <= write_data[WAVE_START_W-1:0];
-          wave_r[d][w].len_m1 <= write_data[WAVE_LEN_LSB+:WAVE_LEN_W];
-        end
-      end
-    end
+  always_comb begin
+    delayed_wave.start  = delayed_data_r[WAVE_START_W-1:0];
+    delayed_wave.len_m1 = delayed_data_r[WAVE_LEN_LSB+:WAVE_LEN_W];
   end
 
-  assign o_wave_table = wave_r;
+  // Show a written entry to its player in the cycle of its delayed write already, so that a
+  // start decoded there uses it as if it had been written when the write was accepted
+  for (genvar d = 0; d < N_DRIVE; d++) begin : g_wave_channel
+    for (genvar w = 0; w < WAVES; w++) begin : g_wave
+      logic select;
+
+      assign select = delayed_wave_r && delayed_addr_r[WAVE_TOP-1:WAVE_LSB] == CHANNEL_IDX_W'(d) &&
+          delayed_addr_r[WAVE_LSB-1:WORD_LSB] == WAVE_IDX_W'(w);
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) wave_r[d][w] <= '0;
+        else if (select) wave_r[d][w] <= delayed_wave;
+      end
+
+      assign o_wave_table[d][w] = select ? delayed_wave : wave_r[d][w];
+    end
+  end
 
   // Stage push words, discarded by CLEAR and by a STOP that ends the run
   for (genvar q = 0; q < N_QUEUES; q++) begin : g_queue
     logic select;
-    logic clear;
+    logic delayed_select;
 
     assign select = write && write_access.queues && write_access.queue_index == QUEUE_IDX_W'(q);
-    assign clear  = select && write_field == FIELD_CLEAR && write_data[0];
+    assign delayed_select = delayed_queue_r && delayed_queue_index_r == QUEUE_IDX_W'(q);
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        push_stage_r[q]  <= '0;
-        queue_clear_r[q] <= 1'b0;
-      end else begin
-        queue_clear_r[q] <= clear;
-        if (clear || run_stop) push_stage_r[q] <= '0;
-        else if (select && write_field < FIELD_PUSH3)
-          push_stage_r[q][write_field[1:0]] <= write_data;
-      end
+      if (!i_rst_n) queue_clear_r[q] <= 1'b0;
+      else queue_clear_r[q] <= select && write_field == FIELD_CLEAR && write_data[0];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) push_stage_r[q] <= '0;
+      else if (queue_clear_r[q] || delayed_stop_r) push_stage_r[q] <= '0;
+      else if (delayed_select && delayed_field < FIELD_PUSH3)
+        push_stage_r[q][delayed_field[1:0]] <= delayed_data_r;
     end
   end
 
@@ -508,57 +561,52 @@ module etq_regs
     queue_full_all[N_QUEUES-1:0] = i_queue_full;
   end
 
-  assign push_staged = push_stage_all[write_access.queue_index];
   assign push_full = queue_full_all[write_access.queue_index];
 
   // Commit an instruction on PUSH3
   assign push3 = write && write_access.queues && write_field == FIELD_PUSH3;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      push_valid_r <= 1'b0;
-      push_queue_r <= '0;
-      push_instr_r <= '0;
-    end else begin
-      push_valid_r <= push3 && !push_full;
-      if (push3) begin
-        push_queue_r <= write_access.queue_index;
-        push_instr_r <= {write_data, push_staged};
-      end
-    end
+    if (!i_rst_n) push_valid_r <= 1'b0;
+    else push_valid_r <= push3 && !push_full;
   end
 
+  // Form the pushed instruction in the cycle after the PUSH3 from the write copy and the
+  // staging. Nothing changes the staging at the end of the PUSH3's cycle, because that would
+  // take a write in the cycle before it.
   assign o_push_valid = push_valid_r;
-  assign o_push_queue = push_queue_r;
-  assign o_push_instr = push_instr_r;
+  assign o_push_queue = delayed_queue_index_r;
+  assign o_push_instr = {delayed_data_r, push_stage_all[delayed_queue_index_r]};
 
-  // Pass envelope accesses on as they are accepted
+  // Pass envelope accesses on, with the staged samples and the commit from the write copy
   assign env_read = read_select && read_access_r.env;
   assign env_write = write && write_access.env;
 
   etq_regs_env #(
       .N_DRIVE(N_DRIVE)
   ) u_env (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_write        (env_write),
-      .i_write_channel(write_addr[ENV_TOP-1:ENV_LSB]),
-      .i_write_sample (write_addr[ENV_LSB-1:WORD_LSB]),
-      .i_write_data   (write_data),
-      .o_write_defer  (write_defer),
-      .o_write_done   (write_done),
-      .o_write_refused(write_refused),
-      .i_read         (env_read),
-      .i_read_channel (read_addr_r[ENV_TOP-1:ENV_LSB]),
-      .i_read_sample  (read_addr_r[ENV_LSB-1:WORD_LSB]),
-      .o_read_done    (read_done),
-      .o_read_refused (read_refused),
-      .o_read_data    (env_data),
-      .o_env_req      (o_env_req),
-      .i_env_req_ready(i_env_req_ready),
-      .i_env_bank_free(i_env_bank_free),
-      .i_env_rsp_valid(i_env_rsp_valid),
-      .i_env_rsp_rdata(i_env_rsp_rdata)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (env_write),
+      .i_write_lane     (write_addr[WORD_LSB+:OFFSET_W]),
+      .i_delayed_write  (delayed_env_r),
+      .i_delayed_channel(delayed_addr_r[ENV_TOP-1:ENV_LSB]),
+      .i_delayed_sample (delayed_addr_r[ENV_LSB-1:WORD_LSB]),
+      .i_delayed_data   (delayed_data_r),
+      .o_write_defer    (write_defer),
+      .o_write_done     (write_done),
+      .o_write_refused  (write_refused),
+      .i_read           (env_read),
+      .i_read_channel   (read_addr_r[ENV_TOP-1:ENV_LSB]),
+      .i_read_sample    (read_addr_r[ENV_LSB-1:WORD_LSB]),
+      .o_read_done      (read_done),
+      .o_read_refused   (read_refused),
+      .o_read_data      (env_data),
+      .o_env_req        (o_env_req),
+      .i_env_req_ready  (i_env_req_ready),
+      .i_env_bank_free  (i_env_bank_free),
+      .i_env_rsp_valid  (i_env_rsp_valid),
+      .i_env_rsp_rdata  (i_env_rsp_rdata)
   );
 
   // Refuse unmapped writes and pushes to a full queue
@@ -660,5 +708,9 @@ module etq_regs
   ));
   a_run_stop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_stop |=> !run_stop [* 2]);
+  a_delayed_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write |-> !(delayed_disc_r || delayed_table_r || delayed_queue_r || delayed_wave_r || delayed_env_r ||
+      delayed_stop_r));
 
 endmodule

@@ -12,9 +12,11 @@ module etq_regs_env
     input  logic                                             i_rst_n,
     // Accepted envelope accesses
     input  logic                                             i_write,
-    input  logic         [CHANNEL_IDX_W-1:0]                 i_write_channel,
-    input  logic         [ SAMPLE_IDX_W-1:0]                 i_write_sample,
-    input  logic         [   AXI_DATA_W-1:0]                 i_write_data,
+    input  logic         [     OFFSET_W-1:0]                 i_write_lane,
+    input  logic                                             i_delayed_write,
+    input  logic         [CHANNEL_IDX_W-1:0]                 i_delayed_channel,
+    input  logic         [ SAMPLE_IDX_W-1:0]                 i_delayed_sample,
+    input  logic         [   AXI_DATA_W-1:0]                 i_delayed_data,
     output logic                                             o_write_defer,
     output logic                                             o_write_done,
     output logic                                             o_write_refused,
@@ -47,11 +49,11 @@ module etq_regs_env
   // Write slot
   logic                                     write_valid_r;
   age_t                                     write_age_r;
-  logic [   ENV_ADDR_W-1:0]                 write_addr_r;
-  logic [CHANNEL_IDX_W-1:0]                 write_channel_r;
-  logic [   ENV_WORD_W-1:0]                 write_data_r;
   logic [       STAGED-1:0][AXI_DATA_W-1:0] stage_r;
-  logic [     OFFSET_W-1:0]                 write_lane;
+  logic [     OFFSET_W-1:0]                 delayed_lane;
+  logic [   ENV_ADDR_W-1:0]                 write_addr;
+  logic [CHANNEL_IDX_W-1:0]                 write_channel;
+  logic [   ENV_WORD_W-1:0]                 write_data;
   logic                                     commit;
 
   // Read slot and its answer
@@ -74,15 +76,23 @@ module etq_regs_env
   logic                                     read_expired;
   logic                                     write_expired;
 
-  assign write_lane = i_write_sample[OFFSET_W-1:0];
-  assign commit = i_write && write_lane == OFFSET_W'(STAGED);
+  assign commit = i_write && i_write_lane == OFFSET_W'(STAGED);
 
-  // Stage the first seven samples of a group. A refused commit leaves them in place so that
-  // the commit write alone can be repeated.
+  // Stage the first seven samples of a group from the delayed copy of their writes. A refused
+  // commit leaves them in place so that the commit write alone can be repeated.
+  assign delayed_lane = i_delayed_sample[OFFSET_W-1:0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) stage_r <= '0;
-    else if (i_write && !commit) stage_r[write_lane] <= i_write_data;
+    else if (i_delayed_write && delayed_lane != OFFSET_W'(STAGED))
+      stage_r[delayed_lane] <= i_delayed_data;
   end
+
+  // Take a held commit's group from the delayed copy, which keeps the commit write until the
+  // commit is placed or refused, because no write is accepted meanwhile
+  assign write_addr = i_delayed_sample[SAMPLE_IDX_W-1:OFFSET_W];
+  assign write_channel = i_delayed_channel;
+  assign write_data = {i_delayed_data, stage_r};
 
   // Offer each slot to its own player in a cycle in which its bank is free, the read first
   // when both could go to one player. Placement is taken from the reported bank state, not
@@ -91,8 +101,8 @@ module etq_regs_env
     for (int d = 0; d < N_DRIVE; d++) begin
       read_offer[d] = read_valid_r && read_channel_r == CHANNEL_IDX_W'(d)
                     && i_env_bank_free[d][read_addr_r[0]];
-      write_offer[d] = write_valid_r && write_channel_r == CHANNEL_IDX_W'(d)
-                     && i_env_bank_free[d][write_addr_r[0]] && !read_offer[d];
+      write_offer[d] = write_valid_r && write_channel == CHANNEL_IDX_W'(d)
+                     && i_env_bank_free[d][write_addr[0]] && !read_offer[d];
     end
   end
 
@@ -108,12 +118,12 @@ module etq_regs_env
     for (int d = 0; d < N_DRIVE; d++) begin
       o_env_req[d].valid = offer_valid[d];
       o_env_req[d].write = write_offer[d];
-      o_env_req[d].addr  = read_offer[d] ? read_addr_r : write_addr_r;
-      o_env_req[d].wdata = write_data_r;
+      o_env_req[d].addr  = read_offer[d] ? read_addr_r : write_addr;
+      o_env_req[d].wdata = write_data;
     end
   end
 
-  // Hold a committed group until it is placed or refused
+  // Hold a commit until it is placed or refused
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
@@ -125,14 +135,6 @@ module etq_regs_env
       write_valid_r <= 1'b0;
     end else if (write_valid_r) begin
       write_age_r <= write_age_r + AGE_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (commit) begin
-      write_addr_r    <= i_write_sample[SAMPLE_IDX_W-1:OFFSET_W];
-      write_channel_r <= i_write_channel;
-      write_data_r    <= {i_write_data, stage_r};
     end
   end
 
@@ -182,11 +184,12 @@ module etq_regs_env
   assign o_read_data = rdata[read_lane_r*AXI_DATA_W+:AXI_DATA_W];
 
   // Checks
-  logic [MAX_DRIVE-1:0]                rsp_other;
-  logic [MAX_DRIVE-1:0][ENV_BANKS-1:0] free_all;
-  logic                                read_free;
-  logic                                write_free;
-  logic                                shared_player;
+  logic [                          MAX_DRIVE-1:0]                rsp_other;
+  logic [                          MAX_DRIVE-1:0][ENV_BANKS-1:0] free_all;
+  logic                                                          read_free;
+  logic                                                          write_free;
+  logic                                                          shared_player;
+  logic [CHANNEL_IDX_W+ENV_ADDR_W+ENV_WORD_W-1:0]                held_group;
 
   always_comb begin
     rsp_other = rsp_valid_all;
@@ -196,11 +199,19 @@ module etq_regs_env
   end
 
   assign read_free = free_all[read_channel_r][read_addr_r[0]];
-  assign write_free = free_all[write_channel_r][write_addr_r[0]];
-  assign shared_player = read_valid_r && read_channel_r == write_channel_r;
+  assign write_free = free_all[write_channel][write_addr[0]];
+  assign shared_player = read_valid_r && read_channel_r == write_channel;
+  assign held_group = {write_channel, write_addr, write_data};
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !write_valid_r);
+  a_no_write_behind_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_valid_r |-> !i_write);
+  a_group_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid_r |=> !write_valid_r || $stable(
+      held_group
+  ));
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read |-> !read_valid_r && !read_answer_r);
