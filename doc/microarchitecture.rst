@@ -186,16 +186,18 @@ per tone and cycle.
      - 16
      - The specification's staging depth
 
-Each path registers its own copy of the live set, whole, and its
-discriminator takes the copy when a close enters it. A close waits at most 10
-cycles in the buffer, so the serial path judges it by the set that reached the
-line no later than cycle ``W + 19``, and the fixed path by the set of cycle
-``W + 7``. The live set reaches the line one cycle after its COMMIT write is
-accepted in cycle ``c``, so every result of a close word up to ``c - 32`` sees
-the old set and every result from ``c + 16`` on sees the new one. No set is
-captured with a close. An assertion in ``etq_tone_results`` checks that no
-close reaches the serial discriminator more than 32 cycles after its close
-word.
+The discriminator of each path registers its own copy of the live set, whole,
+and a close that enters it in the next cycle is judged by that copy. The copy
+holds the shift already limited to 24 and the mask of bits that must be sign,
+and the Q shifter has a second copy of the shift, so the shifters' selects
+start at registers. A close waits at most 10 cycles in the buffer, so the
+serial path judges it by the set that reached the line no later than cycle
+``W + 19``, and the fixed path by the set of cycle ``W + 7``. The live set
+reaches the line two cycles after its COMMIT write is accepted in cycle ``c``,
+so every result of a close word up to ``c - 32`` sees the old set and every
+result from ``c + 16`` on sees the new one. No set is captured with a close.
+An assertion in ``etq_tone_results`` checks that no close reaches the serial
+discriminator more than 32 cycles after its close word.
 
 Branch path
 -----------
@@ -284,8 +286,6 @@ discriminator sets, the live branch table and the waveform tables in flops and
 drives them to the units. Event inputs are one-cycle pulses, one bit per
 source.
 
-Collisions are counted on the word of their starts, not when a unit reports
-them. For a start on word ``T`` the branch unit raises ``o_collision`` in the
 Each accepted write is also registered whole (``delayed_addr_r``,
 ``delayed_data_r`` and a strobe per region), and every wide register takes
 its write from this copy in cycle ``A + 1``: the shadow sets and their
@@ -305,6 +305,8 @@ player requires. The pushed instruction (``o_push_instr``) and the held
 envelope commit are formed from the copy, which holds until the next write,
 and no write is accepted while an envelope commit waits.
 
+Collisions are counted on the word of their starts, not when a unit reports
+them. For a start on word ``T`` the branch unit raises ``o_collision`` in the
 hand-off cycle ``T - 12``, and the player raises its own in cycle ``T - 11``,
 the cycle after the start decode. ``etq_regs_counters`` delays the branch bit
 by one cycle, ORs the two and carries the result to cycle ``T`` through

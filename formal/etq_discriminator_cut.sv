@@ -1,9 +1,9 @@
 // Discriminator cut for the proofs
 
 // Passes every field through in the discriminator's own latency and answers with state and
-// leakage bits taken from the settings, which the harness leaves free in every cycle. Each
-// path registers its own copy of the settings in a different cycle, so its decisions are
-// free and independent of the other path's.
+// leakage bits taken from the settings, which the harness leaves free in every cycle. A close
+// enters the two paths in different cycles, so the decisions of each path are free and
+// independent of the other path's.
 module etq_discriminator
   import etq_pkg::*;
 (

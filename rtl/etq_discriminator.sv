@@ -53,8 +53,13 @@ module etq_discriminator
   fields_t fields_r[STAGES];
   thresholds_t thresholds_r[STAGES-1];
 
-  // Shift and saturate
+  // Settings a cycle ahead
   logic [SHIFT_W-1:0] shift;
+  (* keep *) etq_disc_cfg_t cfg_r;
+  (* keep *) logic [SHIFT_W-1:0] shift_q_r;
+  logic [ACC_W-1:DISC_IN_W-1] watched_r;
+
+  // Shift and saturate
   logic signed [DISC_IN_W-1:0] in_i;
   logic signed [DISC_IN_W-1:0] in_q;
   logic signed [DISC_IN_W-1:0] in_i_r;
@@ -78,14 +83,13 @@ module etq_discriminator
   // the shift alone, so the check runs beside the shifter rather than after it, because
   // checking the shifted bits missed the clock.
   function automatic logic signed [DISC_IN_W-1:0] shift_saturate(
-      input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount);
+      input logic signed [ACC_W-1:0] value, input logic [SHIFT_W-1:0] amount,
+      input logic [ACC_W-1:DISC_IN_W-1] watched);
     logic signed [DISC_IN_W-1:0] shifted;
-    logic [ACC_W-1:DISC_IN_W-1] watched;
     logic [ACC_W-1:DISC_IN_W-1] agree;
     shifted = DISC_IN_W'(value >>> amount);
     for (int b = DISC_IN_W - 1; b < ACC_W; b++) begin
-      watched[b] = b >= DISC_IN_W - 1 + int'(amount);
-      agree[b]   = value[b] == value[ACC_W-1];
+      agree[b] = value[b] == value[ACC_W-1];
     end
     if (&(agree | ~watched)) return shifted;
     return value[ACC_W-1] ? IN_MIN : IN_MAX;
@@ -109,10 +113,26 @@ module etq_discriminator
     return IN_SLICE_W * (p / 2) + COEF_HALF_W * (p % 2);
   endfunction
 
+  // Register the settings a cycle ahead of the result that uses them, with the shift limited
+  // and its mask decoded, so that the shifters' selects start at registers. The high fan-out
+  // of each select bit missed the clock behind the limit compare. The Q shifter has its own
+  // copy of the shift, kept apart from the I shifter's.
   always_comb begin
     shift = (i_cfg.shift > SHIFT_W'(SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) : i_cfg.shift;
-    in_i  = shift_saturate(i_result.i, shift);
-    in_q  = shift_saturate(i_result.q, shift);
+  end
+
+  always_ff @(posedge i_clk) begin
+    cfg_r       <= i_cfg;
+    cfg_r.shift <= shift;
+    shift_q_r   <= shift;
+    for (int b = DISC_IN_W - 1; b < ACC_W; b++) begin
+      watched_r[b] <= b >= DISC_IN_W - 1 + int'(shift);
+    end
+  end
+
+  always_comb begin
+    in_i = shift_saturate(i_result.i, cfg_r.shift, watched_r);
+    in_q = shift_saturate(i_result.q, shift_q_r, watched_r);
   end
 
   // Shift the valid bits along
@@ -137,8 +157,8 @@ module etq_discriminator
       fields_r[stage] <= fields_r[stage-1];
     end
 
-    thresholds_r[0].thr0 <= i_cfg.thr0;
-    thresholds_r[0].thr1 <= i_cfg.thr1;
+    thresholds_r[0].thr0 <= cfg_r.thr0;
+    thresholds_r[0].thr1 <= cfg_r.thr1;
     for (int stage = 1; stage < STAGES - 1; stage++) begin
       thresholds_r[stage] <= thresholds_r[stage-1];
     end
@@ -151,8 +171,8 @@ module etq_discriminator
   // from joining the copies, which would put every product of a coefficient on one register.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < IN_SLICES; j++) begin
-      coef_a_r[j] <= i_cfg.coef_a;
-      coef_b_r[j] <= i_cfg.coef_b;
+      coef_a_r[j] <= cfg_r.coef_a;
+      coef_b_r[j] <= cfg_r.coef_b;
     end
   end
 

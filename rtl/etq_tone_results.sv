@@ -22,10 +22,10 @@ module etq_tone_results
   localparam int FIXED_PTR_W = $clog2(FIXED_DEPTH);
   localparam int FIXED_COUNT_W = $clog2(FIXED_DEPTH + 1);
 
-  // The live set reaches the line one cycle after its COMMIT write is accepted and the
-  // discriminators one cycle later. A result whose close word is 32 or more words before that
-  // write must see the old set, so the serial path must sample the set no later than 32 cycles
-  // after the close word.
+  // The live set reaches the line two cycles after its COMMIT write is accepted and the
+  // discriminators take it a cycle later. A result whose close word is 32 or more words before
+  // that write must see the old set, so the serial path must take a close no later than 34
+  // cycles after its close word. It is held to 32.
   localparam int COMMIT_OLD = 32;
 
   typedef struct packed {
@@ -36,36 +36,32 @@ module etq_tone_results
     logic                leak;
   } decision_t;
 
-  // Settings, one registered copy per path
-  (* keep *)etq_disc_cfg_t                        cfg_fixed_r;
-  (* keep *)etq_disc_cfg_t                        cfg_serial_r;
-
   // Fixed path
-  logic          [SAMPLES_PER_WORD-1:0] close_valid;
-  logic          [SAMPLES_PER_WORD-1:0] any_valid;
-  etq_result_t   [SAMPLES_PER_WORD-1:0] candidate;
-  etq_result_t                          last_close;
-  etq_result_t                          fixed;
+  logic        [SAMPLES_PER_WORD-1:0] close_valid;
+  logic        [SAMPLES_PER_WORD-1:0] any_valid;
+  etq_result_t [SAMPLES_PER_WORD-1:0] candidate;
+  etq_result_t                        last_close;
+  etq_result_t                        fixed;
 
   // Serial path
-  etq_result_t                          queued;
-  logic                                 queued_last;
-  etq_result_t                          serial;
-  logic          [          STAGES-1:0] marker_r;
+  etq_result_t                        queued;
+  logic                               queued_last;
+  etq_result_t                        serial;
+  logic        [          STAGES-1:0] marker_r;
 
   // Decisions of the fixed path, waiting for their records
-  decision_t     [     FIXED_DEPTH-1:0] decision_r;
-  logic          [     FIXED_PTR_W-1:0] decision_head_r;
-  logic          [     FIXED_PTR_W-1:0] decision_tail_r;
-  logic          [   FIXED_COUNT_W-1:0] decision_count_r;
-  logic                                 decision_push;
-  logic                                 decision_pop;
-  decision_t                            decision;
+  decision_t   [     FIXED_DEPTH-1:0] decision_r;
+  logic        [     FIXED_PTR_W-1:0] decision_head_r;
+  logic        [     FIXED_PTR_W-1:0] decision_tail_r;
+  logic        [   FIXED_COUNT_W-1:0] decision_count_r;
+  logic                               decision_push;
+  logic                               decision_pop;
+  decision_t                          decision;
 
   // Records
-  logic signed   [           TAG_W-1:0] serial_age;
-  etq_result_t                          record_nxt;
-  etq_result_t                          record_r;
+  logic signed [           TAG_W-1:0] serial_age;
+  etq_result_t                        record_nxt;
+  etq_result_t                        record_r;
 
   // Pick the word's last close by a tree of two-way choices, each taking the upper side when
   // any of its closes is valid
@@ -84,18 +80,13 @@ module etq_tone_results
     last_close = candidate[0];
   end
 
-  // Register the live set once for each path. It reaches the discriminators one cycle later,
-  // whole, and each copy loads only its own path, because one set for both missed the clock.
-  always_ff @(posedge i_clk) begin
-    cfg_fixed_r  <= i_cfg;
-    cfg_serial_r <= i_cfg;
-  end
-
+  // Each discriminator registers its own copy of the live set, whole, a cycle ahead of its
+  // results, because one copy for both paths missed the clock
   etq_discriminator u_fixed (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_result(last_close),
-      .i_cfg   (cfg_fixed_r),
+      .i_cfg   (i_cfg),
       .o_result(fixed)
   );
 
@@ -117,7 +108,7 @@ module etq_tone_results
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_result(queued),
-      .i_cfg   (cfg_serial_r),
+      .i_cfg   (i_cfg),
       .o_result(serial)
   );
 
