@@ -77,6 +77,14 @@ What is checked
        delivery. The CLEAR discards the PLAY behind the wait, and the skip
        falls on the first push after the hand-off.
      - ``top_queue_clear_*`` (``clear_during_wait``)
+   * - Register writes at the fastest rate the port allows: a waveform
+       entry rewritten 10 to 15 cycles before a pulse's first word, every
+       read-write register read with AR one cycle after its write, pushes
+       with CLEAR and STOP between their words, settings and table commits
+       two cycles after their last shadow write, and envelope groups whose
+       commit is placed, waits for its bank, or is refused and repeated
+       alone
+     - ``top_register_timing_*``
    * - The synthesized netlist of the small build, from unknown register
        values
      - ``make gatesim`` (``dv/gate/runs.toml``), outside CI
