@@ -199,12 +199,13 @@ def check_read_responses(env, prediction, checker):
 
 
 def check_read_values(env, prediction, checker, reads=None):
-    """Data of every register read against the model, from the cycle of its AR
-    handshake to the cycle of its R handshake."""
+    """Data of every register read against the model: the register as it stands in the
+    cycle of its AR handshake or the next, or for an envelope read up to the cycle of
+    its R handshake."""
     model = ReadModel(prediction)
     checked = unknown = 0
     for first, last, addr, data, resp in env.reads if reads is None else reads:
-        want = model.expect(addr, first, last)
+        want = model.expect(addr, first, last if addr >= rm.REG_ENV_BASE else min(last, first + 1))
         if want.unknown:
             unknown += 1
             continue
