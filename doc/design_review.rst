@@ -10,7 +10,9 @@ itself, after the plan's fixes were written into it. A fourth round worked
 cases through the change to several window starts per word and the pre-roll,
 which gave the next five rows. A fifth round read the design of the
 sequencer, the pulse player and the readout result path against the
-specification and gave the last row. The table gives the fix
+specification and gave the row after them. A sixth round worked accesses that
+meet at the register port's fastest rate through the register file's delayed
+writes and gave the last row. The table gives the fix
 that the specification and the design carry now and the test that covers it,
 or "no test yet". Test names are module and test case under ``dv/``.
 
@@ -249,6 +251,18 @@ or "no test yet". Test names are module and test case under ``dv/``.
      - ``test_review_cases`` (``arm_collision_at_stop``,
        ``play_collision_before_stop`` and the four ``collision_*`` cases on
        the stop word and the word after it)
+   * - An envelope commit that waits for its bank takes its group, address
+       and channel from the register file's copy of the commit write. A copy
+       of the design whose write copy loaded in every cycle offered the next
+       write's address and group, and no assertion fired.
+     - Minor
+     - The design keeps the copy until the next write, which waits for the
+       commit's answer. ``etq_regs_env`` now asserts that a waiting commit's
+       group, address and channel stay unchanged until it is placed or
+       refused.
+     - The assertion in every top-level simulation, with waiting commits in
+       ``test_register_timing.envelope_group_full_speed`` and
+       ``test_envelope_access``
 
 Decoder
 -------
