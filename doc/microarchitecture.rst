@@ -461,4 +461,8 @@ selects the map, counter and frame words in that cycle, then the short global
 words a cycle later, to meet the read answer in ``R + 2``. Counters add each
 step as a short low sum and a high part incremented ahead of its carry, so
 saturation waits for no full-width carry. START and STOP reach the frame unit
-as one-cycle pulses in the cycle after the CTRL write.
+as one-cycle pulses in the cycle after the CTRL write. A map entry is written
+in the cycle after its write is accepted, from a registered copy of the write,
+so that the AXI inputs do not reach the enables of the whole map. No session
+can start before the next write, and a read whose address is taken in that
+cycle returns the copy.

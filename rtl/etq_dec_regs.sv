@@ -171,6 +171,9 @@ module etq_dec_regs
   logic       [ROUND_TIMEOUT_W-1:0]                 round_timeout_r;
   logic       [        LIMIT_W-1:0]                 decode_limit_r;
   map_entry_t [       N_QUBITS-1:0]                 map_r;
+  logic                                             delayed_map_r;
+  logic       [      MAP_IDX_W-1:0]                 delayed_index_r;
+  map_entry_t                                       delayed_entry_r;
 
   // Events, errors and counters
   logic       [   DEC_COUNTERS-1:0][    STEP_W-1:0] step_nxt;
@@ -196,6 +199,8 @@ module etq_dec_regs
   logic       [      MAP_WORDS-1:0][AXI_DATA_W-1:0] map_words;
   logic       [   GLOBAL_WORDS-1:0][AXI_DATA_W-1:0] wide_words;
   logic       [   GLOBAL_WORDS-1:0][AXI_DATA_W-1:0] narrow_words;
+  logic                                             read_delayed;
+  map_entry_t                                       map_value;
   logic       [     AXI_DATA_W-1:0]                 wide_value;
   logic       [     AXI_DATA_W-1:0]                 wide_value_r;
   logic       [       MAX_DATA-1:0]                 frame_x;
@@ -292,13 +297,28 @@ module etq_dec_regs
   assign o_round_timeout = round_timeout_r;
   assign o_decode_limit = decode_limit_r;
 
-  // Write the qubit map
+  // Write the qubit map a cycle after the write is accepted, from a copy of the write, which
+  // keeps the AXI inputs off the enables of the whole map. No session can start before the
+  // next write, and a read in that cycle takes the copy.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) delayed_map_r <= 1'b0;
+    else delayed_map_r <= setting_write && write_access.map;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delayed_index_r <= '0;
+      delayed_entry_r <= '0;
+    end else if (write) begin
+      delayed_index_r <= write_addr[MAP_IDX_W+WORD_LSB-1:WORD_LSB];
+      delayed_entry_r <= map_entry_t'(write_data & MAP_FIELDS);
+    end
+  end
+
   for (genvar q = 0; q < N_QUBITS; q++) begin : g_map
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) map_r[q] <= '0;
-      else if (setting_write && write_access.map &&
-               write_addr[MAP_TOP-1:WORD_LSB] == (MAP_TOP - WORD_LSB)'(q))
-        map_r[q] <= map_entry_t'(write_data & MAP_FIELDS);
+      else if (delayed_map_r && delayed_index_r == MAP_IDX_W'(q)) map_r[q] <= delayed_entry_r;
     end
 
     assign o_map_mapped[q] = map_r[q].mapped;
@@ -399,7 +419,9 @@ module etq_dec_regs
   end
 
   assign read_access = decode(i_s_axil_araddr);
-  assign wide_value  = read_access.map ? map_words[araddr_map] : wide_words[araddr_global];
+  assign read_delayed = delayed_map_r && delayed_index_r == araddr_map;
+  assign map_value = read_delayed ? delayed_entry_r : map_entry_t'(map_words[araddr_map]);
+  assign wide_value = read_access.map ? map_value : wide_words[araddr_global];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
