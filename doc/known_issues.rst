@@ -96,6 +96,12 @@ Weaknesses
        envelope tests check each refused access against the answer cycles of
        the specification and give the model only the accesses that were
        placed.
+   * - Envelope read right after a commit
+     - The model accepts the old or the new group in a read whose AR
+       handshake completes within 40 cycles after a commit write, because it
+       does not place commits. The specification gives the new group from the
+       commit's answer cycle on. The envelope tests check the reads in and
+       after that cycle against the written samples themselves.
    * - Result vector in the stop word
      - When the stop word holds a regular close followed by the ABORTED close
        of a window cut at its last sample, the branch unit sees only the

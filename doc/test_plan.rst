@@ -145,6 +145,11 @@ model has checks of its own that take their expected values from elsewhere.
        the old R0 in the next cycle are read against the new R0, with
        ``N_ROUNDS = 0`` and ``N_ROUNDS > 0``
      - ``dec_rounds_together_*`` (``dv/dec/rounds/README.rst``)
+   * - Qubit-map writes at the register port's fastest rate: reads with AR
+       one cycle before, in and after the write's cycle, a START two cycles
+       after the last map write, and map writes during a session and in the
+       cycle after its end record
+     - ``dec_map_timing_*``
    * - A sequencer's real result stream
      - ``dec_system_small``
    * - Throughput and latency targets
