@@ -464,5 +464,6 @@ saturation waits for no full-width carry. START and STOP reach the frame unit
 as one-cycle pulses in the cycle after the CTRL write. A map entry is written
 in the cycle after its write is accepted, from a registered copy of the write,
 so that the AXI inputs do not reach the enables of the whole map. No session
-can start before the next write, and a read whose address is taken in that
-cycle returns the copy.
+can start before the next write. A read whose address is taken in that cycle
+selects the copy a cycle later, in place of the wide word, which keeps the
+compare off the address path.

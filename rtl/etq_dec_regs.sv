@@ -199,8 +199,7 @@ module etq_dec_regs
   logic       [      MAP_WORDS-1:0][AXI_DATA_W-1:0] map_words;
   logic       [   GLOBAL_WORDS-1:0][AXI_DATA_W-1:0] wide_words;
   logic       [   GLOBAL_WORDS-1:0][AXI_DATA_W-1:0] narrow_words;
-  logic                                             read_delayed;
-  map_entry_t                                       map_value;
+  logic                                             read_delayed_r;
   logic       [     AXI_DATA_W-1:0]                 wide_value;
   logic       [     AXI_DATA_W-1:0]                 wide_value_r;
   logic       [       MAX_DATA-1:0]                 frame_x;
@@ -299,7 +298,7 @@ module etq_dec_regs
 
   // Write the qubit map a cycle after the write is accepted, from a copy of the write, which
   // keeps the AXI inputs off the enables of the whole map. No session can start before the
-  // next write, and a read in that cycle takes the copy.
+  // next write, and a read whose address is taken in that cycle returns the copy.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) delayed_map_r <= 1'b0;
     else delayed_map_r <= setting_write && write_access.map;
@@ -419,20 +418,20 @@ module etq_dec_regs
   end
 
   assign read_access = decode(i_s_axil_araddr);
-  assign read_delayed = delayed_map_r && delayed_index_r == araddr_map;
-  assign map_value = read_delayed ? delayed_entry_r : map_entry_t'(map_words[araddr_map]);
-  assign wide_value = read_access.map ? map_value : wide_words[araddr_global];
+  assign wide_value  = read_access.map ? map_words[araddr_map] : wide_words[araddr_global];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_mapped_r  <= 1'b0;
       read_globals_r <= 1'b0;
       read_global_r  <= '0;
+      read_delayed_r <= 1'b0;
       wide_value_r   <= '0;
     end else if (read_start) begin
       read_mapped_r  <= read_access.mapped;
       read_globals_r <= read_access.globals;
       read_global_r  <= araddr_global;
+      read_delayed_r <= read_access.map && delayed_map_r && delayed_index_r == araddr_map;
       wide_value_r   <= wide_value;
     end
   end
@@ -460,8 +459,10 @@ module etq_dec_regs
     narrow_words[GLOBAL_SESSION][SESSION_W-1:0] = i_session;
   end
 
-  // Merge the two stages
-  assign read_data  = wide_value_r | ({AXI_DATA_W{read_globals_r}} & narrow_words[read_global_r]);
+  // Merge the two stages. A map read whose address was taken in the cycle of a map entry's
+  // delayed write returns the copy, which holds until the next write.
+  assign read_data = read_delayed_r ? delayed_entry_r :
+      wide_value_r | ({AXI_DATA_W{read_globals_r}} & narrow_words[read_global_r]);
   assign read_error = !read_mapped_r;
 
   // Control pulses
