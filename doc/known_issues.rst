@@ -48,30 +48,6 @@ Targets not met
        ``branch_cover`` took 221 s and 246 s of its 420 s time-out. Every
        other proof took 163 s or less. The settings tried on it are
        listed in ``doc/formal.rst``.
-   * - Worst setup slack of both sequencer builds
-     - ``make synth`` at commit 5c67e9a missed the clock at the slow corner in
-       both sequencer builds. The large build gave -23 ps over 63 endpoints, on
-       paths of 17 cells from the held outcome of the branch unit (``hold_r``)
-       to the main slots of the drive queues, with 0 ps on one path inside a
-       drive queue. The small build gave -8 ps over 87 endpoints, on paths of
-       14 cells from the AXI4-Lite write valid input to the push staging of the
-       register file. The RTL of release 1.0 gave 27 ps and 82 ps, and the
-       large build at commit 2ef573d gave -34 ps on another path, to the
-       fixed-path discriminator input. Two attempts did not meet the clock.
-       Writing the push staging a cycle after the register write removed the
-       small build's path, but ``make synth`` then failed by 80 ps (a tone's
-       settings to its fixed discriminator) and 107 ps (the branch outcome to
-       the drive queues), so that change was not kept. With that change, the
-       same synthesis at high effort (from a copy of the synthesis script) gave
-       72 ps in the small build and -251 ps in the large build, on the branch
-       outcome path, so that setting was not kept either. The summary's worst
-       slack is taken before any repair, while synthesis leaves the buffering
-       of nets of high fan-out to the layout, and the figure moves by tens of
-       picoseconds from one build of nearly the same sources to the next.
-       Synthesis's own estimate of the layout met the clock in every one of
-       these runs. Each layout unit on these paths meets the clock at both
-       corners against the port budgets (``make pnr``), but the branch outcome
-       path between units is not laid out.
 
 Failing tests
 -------------
@@ -133,10 +109,22 @@ Weaknesses
        discriminator per tone and the 16-record staging add more state. The
        small build grew from 97,886 to 125,596 registers (``make synth``).
    * - Setup margin
-     - ``make synth`` misses the clock by 8 ps in the small build and by
-       23 ps in the large build (above), and runs of nearly the same sources
-       have differed by up to 60 ps and failed on different paths, so a small
-       change can bring back a failing path or remove one.
+     - ``make synth`` meets the clock by 36 ps in the large build, 20 ps in
+       the small build and 6 ps in the large decoder build. Synthesis leaves
+       the buffering of nets of high fan-out to the layout, and runs of
+       nearly the same sources have moved the worst slack of one build by
+       more than 100 ps and put it on other paths. Before the decoder's qubit
+       map was written from a copy of the write, the large decoder build gave
+       240 ps on the round-assembly path that now has 6 ps, whose RTL did not
+       change. A small change can therefore bring back a failing path.
+   * - Input paths of the result stream and the counters
+     - The stream's ``i_res_tready`` reaches the enables of every output slot
+       and staging pointer in its cycle, and a counter clear reaches its
+       counter from the AXI write valid through the write's decode. Their
+       least slack in ``make synth`` is 303 ps (large build) and 364 ps
+       (small build). Both are left as they are, because the slots must load
+       in the cycle of the handshake and the specification times a counter
+       clear to the cycle of its write.
    * - Depth of the formal proofs
      - Most proofs are bounded and run at reduced sizes to fit the CI budget,
        and ``doc/formal.rst`` gives each depth and cut. The branch proof takes
