@@ -113,10 +113,9 @@ Weaknesses
        the small build and 6 ps in the large decoder build. Synthesis leaves
        the buffering of nets of high fan-out to the layout, and runs of
        nearly the same sources have moved the worst slack of one build by
-       more than 100 ps and put it on other paths. Before the decoder's qubit
-       map was written from a copy of the write, the large decoder build gave
-       240 ps on the round-assembly path that now has 6 ps, whose RTL did not
-       change. A small change can therefore bring back a failing path.
+       more than 200 ps and put it on other paths, among them paths whose
+       RTL did not change. A small change can therefore bring back a failing
+       path.
    * - Input paths of the result stream and the counters
      - The stream's ``i_res_tready`` reaches the enables of every output slot
        and staging pointer in its cycle, and a counter clear reaches its
