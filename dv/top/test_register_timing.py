@@ -88,6 +88,14 @@ def read_of(env, first, addr):
     return found[0]
 
 
+async def conclude(env, name, failures, what):
+    """Log each failure, run the full port check, then fail on any failure."""
+    for failure in failures:
+        env.log.error(failure)
+    await check_all(env, name)
+    assert not failures, f"{len(failures)} {what}"
+
+
 def run_cycles(prediction, run_index):
     run = prediction.runs[run_index]
     last = run.stop_cycle if run.stop_cycle is not None else prediction.horizon
@@ -198,11 +206,7 @@ class WaveformWriteTimingSequence(TopSequence):
                                     f" {case.expected} one")
             if {c.expected for c in cases} != {"old", "new"}:
                 raise DesignError(f"the cases reach only {sorted({c.expected for c in cases})} entries")
-            for failure in failures:
-                env.log.error(failure)
-
-            await check_all(env, "waveform_write_timing")
-            assert not failures, f"{len(failures)} pulses used the wrong waveform entry"
+            await conclude(env, "waveform_write_timing", failures, "pulses used the wrong waveform entry")
 
         await env.run(steps(), max_cycles=20000)
 
@@ -337,11 +341,7 @@ class ReadAfterWriteSequence(TopSequence):
                 if resp != rm.RESP_OKAY or not want.accepts(data):
                     failures.append(f"{case.describe()}: read returned {data:#x} ({got}) with response {resp},"
                                     f" expected {want.describe()}")
-            for failure in failures:
-                env.log.error(failure)
-
-            await check_all(env, "read_after_write")
-            assert not failures, f"{len(failures)} reads returned a value the model does not allow"
+            await conclude(env, "read_after_write", failures, "reads returned a value the model does not allow")
 
         await env.run(steps(), max_cycles=20000)
 
@@ -492,11 +492,7 @@ class PushAtMinimumSpacingSequence(TopSequence):
                 raise DesignError(f"the model counts {illegal} illegal instructions, the test plans 2")
             retune = [i for i in prediction.queues[queues[0]].commands() if i.sample == RETUNE]
             env.log.info(f"channel 0 retuned by {[i.instr.describe() for i in retune]}")
-            for failure in failures:
-                env.log.error(failure)
-
-            await check_all(env, "push_at_minimum_spacing")
-            assert not failures, f"{len(failures)} channels differ from the pushed instructions"
+            await conclude(env, "push_at_minimum_spacing", failures, "channels differ from the pushed instructions")
 
         await env.run(steps(), max_cycles=20000)
 
@@ -707,11 +703,8 @@ class CommitAfterShadowWriteSequence(TopSequence):
                 if resp != rm.RESP_OKAY or not want.accepts(data):
                     failures.append(f"period {k}: live {name} read returned {data:#x} with response {resp},"
                                     f" expected {want.describe()}")
-            for failure in failures:
-                env.log.error(failure)
-
-            await check_all(env, "commit_after_shadow_write")
-            assert not failures, f"{len(failures)} results, arms or live reads missed the last shadow write"
+            await conclude(env, "commit_after_shadow_write", failures,
+                           "results, arms or live reads missed the last shadow write")
 
         await env.run(steps(), max_cycles=30000)
 
