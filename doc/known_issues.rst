@@ -30,23 +30,26 @@ Targets not met
        list misses, as both builds share every source line.
    * - Half the CI cost
      - CI's CPU seconds were to come down to half of the 15,018 s that
-       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. A run of
-       ``.ci/run`` on a clean clone, at commit 45ca443 on 8 cores of this
-       machine, took 6,424 CPU seconds (lint 192, test 3,744, elab 3,
-       mutants 464, coverage 1,071, formal 950), and the next one, at commit
-       8c9411f, took 7,386. The same test job took
-       7,822 CPU seconds at commit ab5ae4e on an earlier machine of this
-       kind, so machines differ in speed, and commit 1ea37f3 was not run on
-       this one, so the figures do not show the saving. On two cores two
-       times slower than these, the two runs would take about 107 and 123
-       minutes, around CI's 120. The simulator's own evaluation of the design takes
+       ``.ci/run`` took at commit 1ea37f3 on an 8-core machine. Runs of
+       ``.ci/run`` on clean clones on 8 cores took 6,424 CPU seconds at
+       commit 45ca443 and 7,386 at commit 8c9411f on the machine of that
+       time, and 9,057 at commit 4908d77 on a later machine with nothing
+       else running (lint 186, test 5,714, elab 4, mutants 539,
+       coverage 1,527, formal 1,087). Machines of this kind differ in speed:
+       three of the longest test entries, run at commit 2f0bd94 on the later
+       machine, took 230, 368 and 550 CPU seconds against 191, 320 and 448
+       for the same entries in the run at 4908d77, so the changes since
+       2f0bd94 did not make them slower. Commit 1ea37f3 was not run on either machine, so
+       the figures do not show the saving. On two cores two times slower than
+       the later machine, the run at 4908d77 would take about 150 minutes,
+       over CI's 120. The simulator's own evaluation of the design takes
        about two thirds of every test run, and no test, seed or run length
        was cut.
    * - Every proof within half its time-out
-     - In the last two runs of ``make formal`` inside ``.ci/run`` (eight
-       proofs at a time on 8 cores, commits 45ca443 and 8c9411f)
-       ``branch_cover`` took 221 s and 246 s of its 420 s time-out. Every
-       other proof took 163 s or less. The settings tried on it are
+     - In the last three runs of ``make formal`` inside ``.ci/run`` (eight
+       proofs at a time on 8 cores, commits 45ca443, 8c9411f and 4908d77)
+       ``branch_cover`` took 221 s, 246 s and 267 s of its 420 s time-out.
+       Every other proof took 164 s or less. The settings tried on it are
        listed in ``doc/formal.rst``.
 
 Failing tests
@@ -107,7 +110,7 @@ Weaknesses
      - The boxcar with per-sample masks and prefix sums is about twice the
        size of the earlier two-lane boxcar, and the close buffers, the second
        discriminator per tone and the 16-record staging add more state. The
-       small build grew from 97,886 to 125,596 registers (``make synth``).
+       small build grew from 97,886 to 125,392 registers (``make synth``).
    * - Setup margin
      - ``make synth`` meets the clock by 36 ps in the large build, 20 ps in
        the small build and 6 ps in the large decoder build. Synthesis leaves

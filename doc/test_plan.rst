@@ -380,7 +380,7 @@ Results
 -------
 
 These figures come from the runs of ``make coverage`` inside a run of
-``.ci/run`` on a clean clone, on eight cores, at commit 45ca443. All 29 runs
+``.ci/run`` on a clean clone, on eight cores, at commit 4908d77. All 30 runs
 passed.
 
 .. list-table::
@@ -391,19 +391,19 @@ passed.
      - Result
      - Target
    * - Sequencer lines of ``rtl/*.sv``
-     - 1,346 of 1,346 (100.0%)
+     - 1,357 of 1,357 (100.0%)
      - 90%
    * - Sequencer branches of ``rtl/*.sv``
-     - 443 of 443 (100.0%)
+     - 445 of 445 (100.0%)
      - 90%
    * - Sequencer cover points
      - 181 of 181 hit
      - All
    * - Decoder lines, small build
-     - 458 of 458 (100.0%)
+     - 464 of 464 (100.0%)
      - 90%
    * - Decoder branches, small build
-     - 244 of 244 (100.0%)
+     - 250 of 250 (100.0%)
      - 90%
    * - Decoder cover points, small build
      - 48 of 48 hit
